@@ -733,8 +733,9 @@ other edge. On the edge that loads a seed (see `Seeds`_), S becomes the seed.
 Phase shifter
 ~~~~~~~~~~~~~
 
-Chain *c* receives ``S[a] ^ S[b] ^ S[d]``, where ``{a, b, d}`` is row c of
-``PhaseTaps`` in the generated package ``kl_tables_pkg``. The generator
+Chain *c* receives ``S[a] ^ S[b] ^ S[d]``, where a, b and d are
+``phase_tap(c, 0)`` to ``phase_tap(c, 2)`` of the generated package
+``kl_tables_pkg``. The generator
 checks that any two chains are more than 2^20 x 516 steps apart on the PRPG
 sequence.
 
@@ -793,7 +794,8 @@ Mask range *d* covers patterns from its first pattern F_d up to F_(d+1) - 1,
 and the last range in use (d = R - 1) runs to the end. F_0 is taken as 0
 whatever descriptor 0 holds. The response of pattern *p* is masked with the
 set of the range that contains *p*. The block moves to range d + 1 in the
-window after the capture of pattern F_(d+1) - 1. A descriptor whose first
+window after the capture of pattern F_(d+1), before the unload of its
+response. A descriptor whose first
 pattern is not greater than that of the range before it is never reached, so
 that range and all later ones are not used. A mask that blocks every chain is
 legal; the compactor then sees zeros.
@@ -805,8 +807,8 @@ Compactor
 ~~~~~~~~~
 
 The compactor turns the 400 masked bits of one unload edge into a 64-bit
-vector v. Bit o of v is the XOR of the masked bits of every chain c whose row
-c of ``CompactorTaps`` contains o. Each chain drives three outputs, and no two
+vector v. Bit o of v is the XOR of the masked bits of every chain c for
+which one of ``compactor_tap(c, 0)`` to ``compactor_tap(c, 2)`` equals o. Each chain drives three outputs, and no two
 chains drive the same three, so an error on one chain, on two chains, or on
 any odd number of chains in one shift changes v.
 

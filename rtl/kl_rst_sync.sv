@@ -6,17 +6,20 @@ module kl_rst_sync (
   output logic rst_no
 );
 
-  logic [1:0] stage_q;
+  logic meta_q;
+  logic sync_q;
 
   // Assert at once, release after two edges of clk_i
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q <= 2'b00;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      stage_q <= {stage_q[0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_no = stage_q[1];
+  assign rst_no = sync_q;
 
 endmodule

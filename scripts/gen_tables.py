@@ -285,6 +285,16 @@ def sv_hex(value, width):
     return f"{width}'h{value:0{(width + 3) // 4}x}"
 
 
+def triples_body(triples):
+    body = []
+    for c in reversed(range(len(triples))):
+        t = triples[c]
+        sep = "," if c > 0 else ""
+        body.append(f"    {{6'd{t[2]}, 6'd{t[1]}, 6'd{t[0]}}}{sep}  // {c}")
+    body.append("  };")
+    return body
+
+
 def write_package(path, prpg_mask, taps, columns, field_poly, phi, matrix, min_gap, xor_count):
     lines = [
         "// Konya-LBIST constant tables",
@@ -297,19 +307,15 @@ def write_package(path, prpg_mask, taps, columns, field_poly, phi, matrix, min_g
         f"  localparam logic [63:0] PrpgFeedback = {sv_hex(prpg_mask, 64)};",
         "",
         f"  // Smallest chain separation found: {min_gap} steps",
-        "  localparam logic [5:0] PhaseTaps[400][3] = '{",
+        "  // Flat vectors, highest index first, because Icarus reads no array",
+        "  // parameters; the functions below index them",
+        "  localparam logic [400*3*6-1:0] PhaseTapBits = {",
     ]
-    for c, triple in enumerate(taps):
-        sep = "," if c < NUM_CHAINS - 1 else ""
-        lines.append(f"    '{{6'd{triple[0]}, 6'd{triple[1]}, 6'd{triple[2]}}}{sep}")
-    lines.append("  };")
+    lines += triples_body(taps)
     lines.append("")
     lines.append("  // Compactor outputs driven by each chain")
-    lines.append("  localparam logic [5:0] CompactorTaps[400][3] = '{")
-    for c, triple in enumerate(columns):
-        sep = "," if c < NUM_CHAINS - 1 else ""
-        lines.append(f"    '{{6'd{triple[0]}, 6'd{triple[1]}, 6'd{triple[2]}}}{sep}")
-    lines.append("  };")
+    lines.append("  localparam logic [400*3*6-1:0] CompactorTapBits = {")
+    lines += triples_body(columns)
     lines.append("")
     lines.append("  // Field polynomial p(z) of GF(2^16), bit k is the coefficient of z^k")
     lines.append(f"  localparam logic [16:0] FieldPoly = {sv_hex(field_poly, 17)};")
@@ -319,12 +325,27 @@ def write_package(path, prpg_mask, taps, columns, field_poly, phi, matrix, min_g
         lines.append(f"  localparam logic [15:0] PhiG{i} = {sv_hex(phi[i], 16)};")
     lines.append("")
     lines.append(f"  // Row i: state bits XORed into next state bit i ({xor_count} XORs with the input)")
-    lines.append("  localparam logic [63:0] GlfsrMatrix[64] = '{")
-    for i in range(SIG_WIDTH):
+    lines.append("  localparam logic [64*64-1:0] GlfsrBits = {")
+    for i in reversed(range(SIG_WIDTH)):
         value = sum(int(matrix[i, j]) << j for j in range(SIG_WIDTH))
-        sep = "," if i < SIG_WIDTH - 1 else ""
-        lines.append(f"    {sv_hex(value, 64)}{sep}")
+        sep = "," if i > 0 else ""
+        lines.append(f"    {sv_hex(value, 64)}{sep}  // row {i}")
     lines.append("  };")
+    lines.append("")
+    lines.append("  // State bit of tap k (0 to 2) of chain c")
+    lines.append("  function automatic logic [5:0] phase_tap(input int unsigned c, input int unsigned k);")
+    lines.append("    return PhaseTapBits[(3*c+k)*6+:6];")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("  // Compactor output k (0 to 2) of chain c")
+    lines.append("  function automatic logic [5:0] compactor_tap(input int unsigned c, input int unsigned k);")
+    lines.append("    return CompactorTapBits[(3*c+k)*6+:6];")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("  // State bits feeding next state bit i")
+    lines.append("  function automatic logic [63:0] glfsr_row(input int unsigned i);")
+    lines.append("    return GlfsrBits[64*i+:64];")
+    lines.append("  endfunction")
     lines.append("")
     lines.append("endpackage")
     lines.append("")

@@ -1,0 +1,66 @@
+# Konya-LBIST build and test targets
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD := build
+RTL_F := rtl/kl_rtl.f
+MODELS_F := dv/models.f
+ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_lint.vlt
+
+.PHONY: all ci lint test elab synth grade mutants mutants-ci tables format format-check clean
+
+all: lint test elab
+
+# Per-landing CI: lint, regression, elaboration and the mutants of the units
+# whose own tests pass
+ci: lint test elab mutants-ci
+
+# Regenerate the constant tables
+tables:
+	python3 scripts/gen_tables.py
+
+# Lint the simulation build and the ASAP7 build
+lint:
+	@echo "lint: verilator -Wall, simulation build"
+	$(VERILATOR_LINT) -f $(RTL_F) -f $(MODELS_F)
+	@echo "lint: verilator -Wall, ASAP7 build"
+	$(VERILATOR_LINT) -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
+	@echo "lint: slang, simulation build"
+	slang -Irtl --top kl_top -f $(RTL_F) -f $(MODELS_F)
+	@echo "lint: slang, ASAP7 build"
+	slang -Irtl --top kl_top -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
+	@echo "lint: passed"
+
+# Unit, model and top-level regression
+test:
+	python3 scripts/run_tests.py
+
+# Structural checks on the elaborated design
+elab:
+	bash scripts/elab.sh
+
+# ASAP7 synthesis with the stock OpenROAD flow
+synth:
+	bash syn/run_synth.sh
+
+# Fault grading of the sample circuit, outside the ten-minute CI
+grade:
+	bash dv/grade/run_grade.sh
+
+# Mutation run over the committed mutant table
+mutants:
+	python3 scripts/mutants.py run
+
+mutants-ci:
+	python3 scripts/mutants.py run --ci
+
+format:
+	verible-verilog-format --inplace rtl/*.sv dv/tb/*.sv dv/bfm/*.sv dv/model/*.sv
+
+format-check:
+	verible-verilog-format --verify rtl/*.sv
+
+clean:
+	rm -rf $(BUILD)

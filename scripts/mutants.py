@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+"""Mutation testing: draw one-line RTL faults once, then run each on a copy."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+CI_UNITS = os.path.join(ROOT, "dv", "tests", "cases", "mutant_units.list")
+WORK = os.path.join(ROOT, "build", "mutants")
+UNITS = ["kl_regs", "kl_part", "kl_seq", "kl_prpg", "kl_xmask", "kl_sig", "kl_diag"]
+TOTAL = 30
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+
+# Fixed operator list: name, pattern, replacement (first match on the line)
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("land_to_lor", r"&&", "||"),
+    ("lor_to_land", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge_to_gt", r">=", ">"),
+    ("plus_to_minus", r"\+ 1\b", "- 1"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("xor_to_or", r"(?<!\^)\^(?!\^)", "|"),
+    ("and_to_or", r"(?<![&])&(?![&])", "|"),
+    ("drop_not", r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"state|count|req|ack|valid|ready|start|abort|busy|done|timeout|pending|"
+    r"lock|err|phase|slot|settle|last|first|event|idle|go|hold|wait|fire|"
+    r"ptr|level|full|empty|active|run|window|swap", re.I)
+
+
+def log(msg):
+    print(f"mutants: {msg}", flush=True)
+
+
+def unit_files():
+    files = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if name.endswith(".sv") and any(name == u + ".sv" or name.startswith(u + "_") for u in UNITS):
+            files.append(os.path.join("rtl", name))
+    return files
+
+
+def unit_of(path):
+    base = os.path.basename(path)[:-3]
+    return max((u for u in UNITS if base == u or base.startswith(u + "_")), key=len)
+
+
+def candidates():
+    rows = []
+    for path in unit_files():
+        with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+            lines = handle.readlines()
+        in_assert = False
+        for number, text in enumerate(lines, start=1):
+            code = text.split("//", 1)[0]
+            if "KL_ASSERT" in code or "KL_COVER" in code:
+                in_assert = True
+            if in_assert:
+                if code.rstrip().endswith(")") or code.rstrip().endswith(");"):
+                    in_assert = False
+                continue
+            stripped = code.strip()
+            if not stripped or stripped.startswith(("import", "parameter", "localparam", "`")):
+                continue
+            if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append((path, number, kind))
+    return rows
+
+
+def shuf_pick(items, count, tag):
+    text = "\n".join(f"{p}:{n}" for p, n, _ in items) + "\n"
+    source = os.path.join(WORK, f"random_{tag}")
+    os.makedirs(WORK, exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((f"konya-lbist-{tag}\n" * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=text, capture_output=True, text=True, check=True)
+    picked = set(result.stdout.split())
+    return [item for item in items if f"{item[0]}:{item[1]}" in picked]
+
+
+def default_test(unit):
+    return {
+        "kl_seq": "unit_seq",
+        "kl_regs": "unit_regs",
+        "kl_part": "unit_part",
+    }.get(unit, "smoke")
+
+
+def draw():
+    existing = read_table()
+    if existing:
+        log(f"{TABLE} already holds {len(existing)} rows; later draws only add rows")
+    have = {(r["file"], int(r["line"])) for r in existing}
+    need = TOTAL - len(existing)
+    if need <= 0:
+        log("table complete, nothing drawn")
+        return 0
+    pool = [c for c in candidates() if (c[0], c[1]) not in have]
+    control = [c for c in pool if c[2] == "control"]
+    data = [c for c in pool if c[2] == "data"]
+    picks = shuf_pick(control, (need + 1) // 2, "control") + shuf_pick(data, need // 2, "data")
+    rows = list(existing)
+    for index, (path, number, kind) in enumerate(sorted(picks), start=len(existing) + 1):
+        with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+            line = handle.readlines()[number - 1].rstrip("\n")
+        code = line.split("//", 1)[0]
+        applicable = [op for op in OPERATORS if re.search(op[1], code)]
+        # Pick the operator from the fixed list by the line number
+        name, pattern, replacement = applicable[number % len(applicable)]
+        mutated = re.sub(pattern, replacement, code, count=1) + line[len(code):]
+        unit = unit_of(path)
+        rows.append({
+            "id": f"M{index:02d}", "unit": unit, "file": path, "line": str(number),
+            "class": kind, "operator": name, "old": line.strip(), "new": mutated.strip(),
+            "test": default_test(unit),
+        })
+    write_table(rows)
+    log(f"drew {len(picks)} rows into {os.path.relpath(TABLE, ROOT)}")
+    return 0
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, encoding="utf-8") as handle:
+        return list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", encoding="utf-8", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow({k: row[k] for k in FIELDS})
+
+
+def apply(row, tree):
+    path = os.path.join(tree, row["file"])
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    matches = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda i: abs(i + 1 - number))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run_row(row):
+    tree = os.path.join(WORK, row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for item in ("rtl", "dv", "scripts"):
+        shutil.copytree(os.path.join(ROOT, item), os.path.join(tree, item))
+    if not apply(row, tree):
+        return row["id"], "line gone", 0.0
+    start = time.time()
+    cmd = [sys.executable, "scripts/run_tests.py", "--only", row["test"]]
+    env = dict(os.environ, KL_JOBS="2")
+    result = subprocess.run(cmd, cwd=tree, capture_output=True, text=True, env=env)
+    output = result.stdout + result.stderr
+    with open(os.path.join(WORK, f"{row['id']}.log"), "w", encoding="utf-8") as handle:
+        handle.write(output)
+    if "build failed" in output or "testbench build failed" in output:
+        return row["id"], "does not build", time.time() - start
+    if "wall-clock limit" in output:
+        return row["id"], "timed out (not a kill)", time.time() - start
+    match = re.findall(r"^(\d+) passed, (\d+) failed", output, re.M)
+    if not match or int(match[-1][0]) + int(match[-1][1]) == 0:
+        return row["id"], "no test ran", time.time() - start
+    killed = int(match[-1][1]) > 0
+    return row["id"], "killed" if killed else "survived", time.time() - start
+
+
+def run(ci_only):
+    rows = read_table()
+    if not rows:
+        log("no mutant table; nothing to run")
+        print("0 passed, 1 failed")
+        return 1
+    if ci_only:
+        enabled = set()
+        if os.path.exists(CI_UNITS):
+            with open(CI_UNITS, encoding="utf-8") as handle:
+                enabled = {l.split("#", 1)[0].strip() for l in handle} - {""}
+        rows = [r for r in rows if r["unit"] in enabled]
+        log(f"units in CI: {', '.join(sorted(enabled)) or 'none'}; {len(rows)} mutants")
+        if not rows:
+            log("no unit has joined the mutant run yet")
+            return 0
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for mutant, outcome, seconds in pool.map(run_row, rows):
+            log(f"{mutant}: {outcome} ({seconds:.0f} s)")
+            results.append((mutant, outcome))
+    killed = sum(1 for _, o in results if o == "killed")
+    survived = [m for m, o in results if o != "killed"]
+    for mutant in survived:
+        log(f"not killed: {mutant}")
+    print(f"{killed} passed, {len(survived)} failed")
+    return 0 if not survived else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("--ci", action="store_true", help="only the units listed for CI")
+    args = parser.parse_args()
+    if args.action == "draw":
+        return draw()
+    return run(args.ci)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+"""Regression runner: builds the testbenches and runs every listed test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build")
+TB_OBJ = os.path.join(BUILD, "tb", "obj")
+REGRESSION = os.path.join(ROOT, "dv", "tests", "cases", "regression.list")
+KNOWN = os.path.join(ROOT, "dv", "tests", "cases", "known_failures.list")
+TEST_TIMEOUT = 1500
+
+
+def log(msg):
+    print(f"run_tests: {msg}", flush=True)
+
+
+def jobs():
+    return int(os.environ.get("KL_JOBS", "0")) or max(1, os.cpu_count() or 1)
+
+
+def verilator_build():
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+        "-O2", "--x-assign", "unique", "--x-initial", "unique",
+        "-Irtl", "-f", "rtl/kl_rtl.f", "-f", "dv/models.f", "-f", "dv/tb.f",
+        "--top-module", "kl_tb", "-Mdir", TB_OBJ, "-j", str(jobs()),
+    ]
+    log("building the top-level testbench")
+    start = time.time()
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    os.makedirs(os.path.dirname(TB_OBJ), exist_ok=True)
+    with open(os.path.join(BUILD, "tb", "build.log"), "w", encoding="utf-8") as handle:
+        handle.write(result.stdout)
+        handle.write(result.stderr)
+    if result.returncode != 0:
+        log("testbench build failed, last lines:")
+        print("\n".join((result.stdout + result.stderr).splitlines()[-40:]))
+        return False
+    log(f"testbench built in {time.time() - start:.0f} s")
+    return True
+
+
+def read_list(path):
+    entries = []
+    if not os.path.exists(path):
+        return entries
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                entries.append(line.split())
+    return entries
+
+
+def run_one(kind, name, cmd, log_path):
+    start = time.time()
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
+                                timeout=TEST_TIMEOUT)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as exc:
+        output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) \
+            else (exc.stdout or "")
+        output += f"\nrun_tests: wall-clock limit of {TEST_TIMEOUT} s reached\n"
+        code = -1
+    with open(log_path, "w", encoding="utf-8") as handle:
+        handle.write(output)
+    if kind == "top":
+        passed = code == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+    else:
+        match = re.findall(r"^\s*(\d+) passed, (\d+) failed", output, re.M)
+        passed = code == 0 and bool(match) and int(match[-1][1]) == 0 and int(match[-1][0]) > 0
+    measures = [line for line in output.splitlines() if line.startswith("MEASURE")]
+    return name, passed, time.time() - start, measures, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", nargs="*", help="run only these tests")
+    parser.add_argument("--no-build", action="store_true")
+    args = parser.parse_args()
+
+    os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
+    known = {entry[0] for entry in read_list(KNOWN)}
+    work = []
+
+    # Unit benches and the model self-test
+    for unit_script in sorted(
+            [os.path.join("dv", "unit", d, "run.sh") for d in
+             (os.listdir(os.path.join(ROOT, "dv", "unit")) if os.path.isdir(os.path.join(ROOT, "dv", "unit")) else [])]
+            + [os.path.join("dv", "model", "run_selftest.sh")]):
+        if os.path.exists(os.path.join(ROOT, unit_script)):
+            name = "unit_" + os.path.basename(os.path.dirname(unit_script))
+            work.append(("unit", name, ["bash", unit_script]))
+
+    # Top-level tests
+    built = True
+    entries = read_list(REGRESSION)
+    if not entries:
+        log(f"no tests listed in {os.path.relpath(REGRESSION, ROOT)}")
+    if not args.no_build:
+        built = verilator_build()
+    for entry in entries:
+        name = entry[0]
+        work.append(("top", name, [os.path.join(TB_OBJ, "Vkl_tb"), f"+test={name}"] + entry[1:]))
+
+    if args.only:
+        work = [item for item in work if item[1] in args.only]
+
+    results = []
+    if not built:
+        for kind, name, _ in work:
+            if kind == "top":
+                results.append((name, False, 0.0, [], "build failed"))
+        work = [item for item in work if item[0] != "top"]
+
+    log(f"running {len(work)} tests on {jobs()} workers")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs()) as pool:
+        futures = []
+        for kind, name, cmd in work:
+            log_path = os.path.join(BUILD, "logs", f"{name}.log")
+            futures.append(pool.submit(run_one, kind, name, cmd, log_path))
+        for future in concurrent.futures.as_completed(futures):
+            name, passed, seconds, measures, log_path = future.result()
+            state = "PASS" if passed else ("KNOWN FAIL" if name in known else "FAIL")
+            log(f"{state:10s} {name} ({seconds:.0f} s)")
+            for line in measures:
+                print(f"    {line}", flush=True)
+            results.append((name, passed, seconds, measures, log_path))
+
+    # Signature streams against galois
+    streams = sorted(f for f in os.listdir(os.path.join(BUILD, "tb"))
+                     if f.endswith(".streams")) if os.path.isdir(os.path.join(BUILD, "tb")) else []
+    for stream in streams:
+        path = os.path.join(BUILD, "tb", stream)
+        name = "galois_" + stream[:-len(".streams")]
+        log_path = os.path.join(BUILD, "logs", f"{name}.log")
+        outcome = run_one("unit", name, [sys.executable, "scripts/check_signatures.py", path], log_path)
+        log(f"{'PASS' if outcome[1] else 'FAIL':10s} {name}")
+        results.append(outcome)
+
+    failed = [r for r in results if not r[1] and r[0] not in known]
+    known_failed = [r for r in results if not r[1] and r[0] in known]
+    fixed = [r for r in results if r[1] and r[0] in known]
+    passed = [r for r in results if r[1]]
+    for name, _, _, _, log_path in failed:
+        log(f"failed: {name}, log {os.path.relpath(log_path, ROOT) if os.path.isabs(log_path) else log_path}")
+    for name, _, _, _, _ in known_failed:
+        log(f"known failure (listed in the README known issues): {name}")
+    for name, _, _, _, _ in fixed:
+        log(f"known failure now passes, remove it from the list: {name}")
+    if not results:
+        log("no test ran")
+        print("0 passed, 1 failed")
+        return 1
+    log(f"{len(known_failed)} known failures")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 0 if not failed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
