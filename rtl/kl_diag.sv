@@ -1,0 +1,343 @@
+// Interval diagnosis
+
+`include "kl_assert.svh"
+
+module kl_diag
+  import kl_pkg::*;
+(
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    // Only the diagnosis mode is used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kl_cfg_t         cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            start_i,
+    input  logic            abort_i,
+    input  kl_sig_t         sig_i,
+    output logic            ready_o,
+    output logic            done_o,
+    output logic            fail_o,
+    output kl_diag_status_t status_o,
+    // The golden window is 128 words, so the top address bits are always 0.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kl_tbl_req_t     tbl_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output kl_tbl_rsp_t     tbl_rsp_o
+);
+
+  localparam int unsigned HalfWidth = GoldenRamDataWidth / 2;
+  localparam int unsigned ByteWidth = 8;
+  localparam int unsigned HalfBytes = HalfWidth / ByteWidth;
+
+  typedef enum logic [1:0] {
+    TblIdle = 2'd0,
+    TblData = 2'd1,
+    TblAck  = 2'd2
+  } tbl_state_e;
+
+  // Run state
+  logic                                run_q;
+  logic                                run_d;
+  logic                                compare;
+  logic                                accept;
+
+  // Signature stage
+  logic                                stage_q;
+  logic                                stage_d;
+  logic                                stage_last_q;
+  logic                                stage_last_d;
+  logic       [         IntvWidth-1:0] stage_intv_q;
+  logic       [         IntvWidth-1:0] stage_intv_d;
+  logic       [          SigWidth-1:0] last_sig_q;
+  logic       [          SigWidth-1:0] last_sig_d;
+  logic                                mismatch;
+  logic                                dump_write;
+
+  // Golden prefetch
+  logic                                fetch_q;
+  logic                                fetch_d;
+  logic       [GoldenRamAddrWidth-1:0] fetch_word_q;
+  logic       [GoldenRamAddrWidth-1:0] fetch_word_d;
+  logic                                land_q;
+  logic                                land_d;
+  logic       [          SigWidth-1:0] golden_q;
+  logic                                ready_q;
+  logic                                ready_d;
+
+  // Results
+  logic       [      MaxIntervals-1:0] fail_map_q;
+  logic       [      MaxIntervals-1:0] fail_map_d;
+  logic                                first_fail_valid_q;
+  logic                                first_fail_valid_d;
+  logic       [         IntvWidth-1:0] first_fail_q;
+  logic       [         IntvWidth-1:0] first_fail_d;
+  logic                                fail_q;
+  logic                                fail_d;
+  logic                                done_q;
+  logic                                done_d;
+  logic                                done_seen_q;
+  logic                                done_seen_d;
+
+  // Table window
+  tbl_state_e                          tbl_state_q;
+  tbl_state_e                          tbl_state_d;
+  logic       [         HalfWidth-1:0] tbl_rdata_q;
+  logic       [         HalfWidth-1:0] tbl_rdata_d;
+  logic                                tbl_start;
+  logic                                tbl_req;
+  logic                                tbl_write;
+  logic                                tbl_half;
+  logic       [         HalfBytes-1:0] tbl_strb;
+  logic       [         HalfWidth-1:0] tbl_wdata;
+  logic       [GoldenRamAddrWidth-1:0] tbl_word;
+
+  // Macro port
+  logic                                run_req;
+  logic                                ram_req;
+  logic                                ram_write;
+  logic       [GoldenRamAddrWidth-1:0] ram_addr;
+  logic       [GoldenRamDataWidth-1:0] ram_wdata;
+  logic       [GoldenRamDataWidth-1:0] ram_rdata;
+  logic       [GoldenRamDataWidth-1:0] merge_word;
+
+  assign compare = (cfg_i.diag_mode == DiagCompare);
+  assign accept = sig_i.valid && run_q && !abort_i;
+
+  // Compare one cycle after the signature arrives
+  assign mismatch = stage_q && compare && (last_sig_q != golden_q);
+  assign dump_write = stage_q && !compare;
+
+  // Track the run
+  always_comb begin
+    run_d = run_q;
+    stage_d = accept;
+    stage_last_d = stage_last_q;
+    stage_intv_d = stage_intv_q;
+    last_sig_d = last_sig_q;
+    fetch_d = 1'b0;
+    fetch_word_d = fetch_word_q;
+    land_d = fetch_q && !abort_i;
+    ready_d = ready_q;
+    fail_map_d = fail_map_q;
+    first_fail_valid_d = first_fail_valid_q;
+    first_fail_d = first_fail_q;
+    fail_d = 1'b0;
+    done_d = 1'b0;
+    done_seen_d = done_seen_q | done_q;
+
+    // Take the signature
+    if (accept) begin
+      stage_last_d = sig_i.run_last;
+      stage_intv_d = sig_i.interval;
+      last_sig_d   = sig_i.signature;
+      if (compare) begin
+        fetch_d = 1'b1;
+        fetch_word_d = GoldenRamAddrWidth'(sig_i.interval) + 1'b1;
+        ready_d = 1'b0;
+      end
+    end
+
+    // Hold the prefetched golden value
+    if (land_q && !abort_i) begin
+      ready_d = 1'b1;
+    end
+
+    // Record a miscompare
+    if (mismatch) begin
+      fail_map_d[stage_intv_q] = 1'b1;
+      fail_d = 1'b1;
+      if (!first_fail_valid_q) begin
+        first_fail_valid_d = 1'b1;
+        first_fail_d = stage_intv_q;
+      end
+    end
+
+    // Finish the run
+    if (stage_q && stage_last_q && !abort_i) begin
+      done_d = 1'b1;
+      run_d  = 1'b0;
+    end
+
+    // Stop without touching the results
+    if (abort_i) begin
+      run_d = 1'b0;
+    end
+
+    // Clear for a new run
+    if (start_i) begin
+      run_d = 1'b1;
+      stage_d = 1'b0;
+      fail_map_d = '0;
+      first_fail_valid_d = 1'b0;
+      first_fail_d = '0;
+      fail_d = 1'b0;
+      done_d = 1'b0;
+      done_seen_d = 1'b0;
+      land_d = 1'b0;
+      fetch_d = compare;
+      fetch_word_d = '0;
+      ready_d = !compare;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      stage_q <= 1'b0;
+      stage_last_q <= 1'b0;
+      stage_intv_q <= '0;
+      last_sig_q <= '0;
+      fetch_q <= 1'b0;
+      fetch_word_q <= '0;
+      land_q <= 1'b0;
+      ready_q <= 1'b0;
+      fail_map_q <= '0;
+      first_fail_valid_q <= 1'b0;
+      first_fail_q <= '0;
+      fail_q <= 1'b0;
+      done_q <= 1'b0;
+      done_seen_q <= 1'b0;
+    end else begin
+      run_q <= run_d;
+      stage_q <= stage_d;
+      stage_last_q <= stage_last_d;
+      stage_intv_q <= stage_intv_d;
+      last_sig_q <= last_sig_d;
+      fetch_q <= fetch_d;
+      fetch_word_q <= fetch_word_d;
+      land_q <= land_d;
+      ready_q <= ready_d;
+      fail_map_q <= fail_map_d;
+      first_fail_valid_q <= first_fail_valid_d;
+      first_fail_q <= first_fail_d;
+      fail_q <= fail_d;
+      done_q <= done_d;
+      done_seen_q <= done_seen_d;
+    end
+  end
+
+  // Latch the golden value
+  always_ff @(posedge clk_i) begin
+    if (land_q) begin
+      golden_q <= ram_rdata;
+    end
+  end
+
+  assign ready_o = ready_q;
+  assign done_o = done_q;
+  assign fail_o = fail_q;
+  assign status_o.fail_map = fail_map_q;
+  assign status_o.first_fail_valid = first_fail_valid_q;
+  assign status_o.first_fail = first_fail_q;
+  assign status_o.last_signature = last_sig_q;
+
+  // Serve the table window
+  assign tbl_word = GoldenRamAddrWidth'(tbl_req_i.addr[IntvWidth:1]);
+  assign tbl_half = tbl_req_i.addr[0];
+  assign tbl_strb = tbl_req_i.strb;
+  assign tbl_wdata = tbl_req_i.wdata;
+  assign tbl_start = (tbl_state_q == TblIdle) && tbl_req_i.req && !run_req && !start_i;
+
+  always_comb begin
+    tbl_state_d = tbl_state_q;
+    tbl_rdata_d = tbl_rdata_q;
+    tbl_req = 1'b0;
+    tbl_write = 1'b0;
+
+    unique case (tbl_state_q)
+      TblIdle: begin
+        if (tbl_start) begin
+          tbl_req = 1'b1;
+          tbl_state_d = TblData;
+        end
+      end
+
+      TblData: begin
+        if (tbl_req_i.write) begin
+          tbl_req   = 1'b1;
+          tbl_write = 1'b1;
+        end else begin
+          tbl_rdata_d = ram_rdata[tbl_half*HalfWidth+:HalfWidth];
+        end
+        tbl_state_d = TblAck;
+      end
+
+      TblAck: begin
+        tbl_state_d = TblIdle;
+      end
+
+      default: begin
+        tbl_state_d = TblIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_state_q <= TblIdle;
+      tbl_rdata_q <= '0;
+    end else begin
+      tbl_state_q <= tbl_state_d;
+      tbl_rdata_q <= tbl_rdata_d;
+    end
+  end
+
+  assign tbl_rsp_o.ack   = (tbl_state_q == TblAck);
+  assign tbl_rsp_o.rdata = tbl_rdata_q;
+
+  // Merge the write half
+  // The merge works on the macro output of the read one cycle earlier and
+  // goes straight back into the write data.
+  always_comb begin
+    merge_word = ram_rdata;
+    for (int b = 0; b < HalfBytes; b++) begin
+      if (tbl_strb[b]) begin
+        merge_word[tbl_half*HalfWidth+b*ByteWidth+:ByteWidth] = tbl_wdata[b*ByteWidth+:ByteWidth];
+      end
+    end
+  end
+
+  // Share the macro port
+  assign run_req   = fetch_q || dump_write;
+  assign ram_req   = run_req || tbl_req;
+  assign ram_write = dump_write || tbl_write;
+
+  always_comb begin
+    ram_addr  = tbl_word;
+    ram_wdata = merge_word;
+    if (dump_write) begin
+      ram_addr  = GoldenRamAddrWidth'(stage_intv_q);
+      ram_wdata = last_sig_q;
+    end else if (fetch_q) begin
+      ram_addr = fetch_word_q;
+    end
+  end
+
+  kl_ram_sp #(
+      .Words    (GoldenRamWords),
+      .DataWidth(GoldenRamDataWidth)
+  ) u_golden_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .write_i(ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // The assertions are disabled by the reset that also clears the flops.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Prefetch keeps up with the signatures
+  `KL_ASSERT(SigNeedsGolden_A, sig_i.valid && run_q && compare |-> ready_q, clk_i, rst_ni)
+  `KL_ASSERT(FetchNotWrite_A, !(fetch_q && dump_write), clk_i, rst_ni)
+
+  // Done and table handshakes
+  `KL_ASSERT(DoneOnce_A, done_o |-> !done_seen_q, clk_i, rst_ni)
+  `KL_ASSERT(TblAckWithReq_A, tbl_rsp_o.ack |-> tbl_req_i.req, clk_i, rst_ni)
+  `KL_ASSERT(TblAckPulse_A, tbl_rsp_o.ack |=> !tbl_rsp_o.ack, clk_i, rst_ni)
+  `KL_ASSERT(PortShared_A, !(run_req && (tbl_state_q == TblData)), clk_i, rst_ni)
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,392 @@
+// Unload X-masking
+
+`include "kl_assert.svh"
+
+module kl_xmask
+  import kl_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Only the number of mask ranges is used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kl_cfg_t                     cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        start_i,
+    // The capture register samples on every edge, so the shift strobe is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                        shift_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  kl_tag_t                     tag_i,
+    // The first and reseed flags belong to the seed path.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kl_event_t                   event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [NumChains-1:0] scan_out_i,
+    output logic                        ready_o,
+    output logic        [NumChains-1:0] masked_o,
+    output kl_tag_t                     tag_o,
+    input  kl_tbl_req_t                 tbl_req_i,
+    output kl_tbl_rsp_t                 tbl_rsp_o
+);
+
+  // Mask macro layout
+  localparam int unsigned LaneWidth = 32;
+  localparam int unsigned Lanes = MaskRamDataWidth / LaneWidth;
+  localparam int unsigned LaneIdxWidth = $clog2(Lanes);
+  localparam int unsigned ByteWidth = 8;
+  localparam int unsigned LaneBytes = LaneWidth / ByteWidth;
+  localparam int unsigned SetWidth = $clog2(MaskSets);
+  localparam int unsigned UpperChains = NumChains - MaskRamDataWidth;
+  localparam int unsigned DescIdxWidth = $clog2(MaskRanges) + 1;
+  localparam int unsigned DescSetLsb = 24;
+
+  typedef struct packed {
+    logic                reachable;
+    logic [SetWidth-1:0] set;
+    logic [PatWidth-1:0] first;
+  } desc_t;
+
+  typedef enum logic [2:0] {
+    EngIdle     = 3'd0,
+    EngPrepRead = 3'd1,
+    EngPrepLand = 3'd2,
+    EngAdvance  = 3'd3,
+    EngReadOdd  = 3'd4,
+    EngReadEven = 3'd5,
+    EngLand     = 3'd6
+  } eng_state_e;
+
+  typedef enum logic [1:0] {
+    TblIdle = 2'd0,
+    TblData = 2'd1,
+    TblAck  = 2'd2
+  } tbl_state_e;
+
+  // Scan capture
+  logic       [       NumChains-1:0] capture_q;
+  kl_tag_t                           tag_q;
+
+  // Mask banks
+  logic       [       NumChains-1:0] active_q;
+  logic       [       NumChains-1:0] shadow_q;
+  logic                              active_clk;
+  logic                              shadow_clk;
+  logic                              active_load;
+  logic                              shadow_load;
+
+  // Range engine
+  eng_state_e                        eng_state_q;
+  eng_state_e                        eng_state_d;
+  logic                              ready_q;
+  logic                              ready_d;
+  logic                              prep_q;
+  logic                              prep_d;
+  logic       [    DescIdxWidth-1:0] desc_idx_q;
+  logic       [    DescIdxWidth-1:0] desc_idx_d;
+  desc_t                             desc_q;
+  desc_t                             desc_d;
+  logic                              next_valid_q;
+  logic                              next_valid_d;
+  logic       [        PatWidth-1:0] next_first_q;
+  logic       [        PatWidth-1:0] next_first_d;
+  logic       [        SetWidth-1:0] fill_set_q;
+  logic       [        SetWidth-1:0] fill_set_d;
+  logic                              swap;
+  logic                              advance;
+  logic                              eng_req;
+  logic       [MaskRamAddrWidth-1:0] eng_addr;
+
+  // Table window
+  tbl_state_e                        tbl_state_q;
+  tbl_state_e                        tbl_state_d;
+  logic       [       LaneWidth-1:0] tbl_rdata_q;
+  logic       [       LaneWidth-1:0] tbl_rdata_d;
+  logic                              tbl_start;
+  logic                              tbl_req;
+  logic                              tbl_write;
+  logic       [    LaneIdxWidth-1:0] tbl_lane;
+  logic       [       LaneBytes-1:0] tbl_strb;
+  logic       [       LaneWidth-1:0] tbl_wdata;
+  logic       [MaskRamAddrWidth-1:0] tbl_word;
+
+  // Macro port
+  logic                              ram_req;
+  logic                              ram_write;
+  logic       [MaskRamAddrWidth-1:0] ram_addr;
+  logic       [MaskRamDataWidth-1:0] ram_wdata;
+  logic       [MaskRamDataWidth-1:0] ram_rdata;
+  logic       [    LaneIdxWidth-1:0] lane_sel;
+  logic       [       LaneWidth-1:0] rdata_lane;
+  logic       [        PatWidth-1:0] lane_first;
+  logic       [        SetWidth-1:0] lane_set;
+
+  // Capture the unload
+  always_ff @(posedge clk_i) begin
+    capture_q <= scan_out_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= tag_i;
+    end
+  end
+
+  // Gate the unload
+  // AND with the inverted mask gives 0 for a masked chain even when the
+  // captured bit is X in a four-state simulator.
+  assign masked_o = capture_q & ~active_q;
+  assign tag_o = tag_q;
+
+  // Detect the range boundary
+  assign swap = event_i.valid && event_i.unload_valid && next_valid_q &&
+                (event_i.unload_pattern == next_first_q) && (eng_state_q == EngIdle) && !start_i;
+  assign advance = swap || (eng_state_q == EngAdvance);
+
+  // Pick the descriptor lane
+  assign lane_sel = (tbl_state_q != TblIdle) ? tbl_lane : desc_idx_q[LaneIdxWidth-1:0];
+  assign rdata_lane = ram_rdata[lane_sel*LaneWidth+:LaneWidth];
+  assign lane_first = rdata_lane[PatWidth-1:0];
+  assign lane_set = rdata_lane[DescSetLsb+:SetWidth];
+
+  // Sequence the range engine
+  always_comb begin
+    eng_state_d = eng_state_q;
+    ready_d = ready_q;
+    prep_d = prep_q;
+    desc_idx_d = desc_idx_q;
+    desc_d = desc_q;
+    next_valid_d = next_valid_q;
+    next_first_d = next_first_q;
+    fill_set_d = fill_set_q;
+    eng_req = 1'b0;
+    eng_addr = '0;
+
+    // Move the shadow up and start on the next range
+    if (advance) begin
+      next_first_d = desc_q.first;
+      next_valid_d = desc_q.reachable;
+      fill_set_d   = desc_q.set;
+      if (desc_q.reachable) begin
+        desc_idx_d = desc_idx_q + 1'b1;
+        eng_req = 1'b1;
+        eng_addr = MaskRamAddrWidth'(MaskDescWord) +
+                   MaskRamAddrWidth'(desc_idx_d[DescIdxWidth-1:LaneIdxWidth]);
+        ready_d = 1'b0;
+        eng_state_d = EngReadOdd;
+      end else begin
+        ready_d = 1'b1;
+        eng_state_d = EngIdle;
+      end
+    end
+
+    unique case (eng_state_q)
+      EngPrepRead: begin
+        eng_req = 1'b1;
+        eng_addr = MaskRamAddrWidth'(MaskDescWord);
+        eng_state_d = EngPrepLand;
+      end
+
+      // Range 0 always starts at pattern 0
+      EngPrepLand: begin
+        desc_d.reachable = 1'b1;
+        desc_d.set = lane_set;
+        desc_d.first = '0;
+        eng_state_d = EngAdvance;
+      end
+
+      // The odd word goes first and is shifted up by the even one.
+      EngReadOdd: begin
+        eng_req = 1'b1;
+        eng_addr = MaskRamAddrWidth'({fill_set_q, 1'b1});
+        desc_d.first = lane_first;
+        desc_d.set = lane_set;
+        desc_d.reachable = (desc_idx_q < cfg_i.mask_ranges) && (lane_first > next_first_q);
+        eng_state_d = EngReadEven;
+      end
+
+      EngReadEven: begin
+        eng_req = 1'b1;
+        eng_addr = MaskRamAddrWidth'({fill_set_q, 1'b0});
+        eng_state_d = EngLand;
+      end
+
+      EngLand: begin
+        if (prep_q) begin
+          prep_d = 1'b0;
+          eng_state_d = EngAdvance;
+        end else begin
+          ready_d = 1'b1;
+          eng_state_d = EngIdle;
+        end
+      end
+
+      default: ;
+    endcase
+
+    // Restart the preparation
+    if (start_i) begin
+      eng_state_d = EngPrepRead;
+      ready_d = 1'b0;
+      prep_d = 1'b1;
+      desc_idx_d = '0;
+      next_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_state_q <= EngIdle;
+      ready_q <= 1'b0;
+      prep_q <= 1'b0;
+      desc_idx_q <= '0;
+      desc_q <= '0;
+      next_valid_q <= 1'b0;
+      next_first_q <= '0;
+      fill_set_q <= '0;
+    end else begin
+      eng_state_q <= eng_state_d;
+      ready_q <= ready_d;
+      prep_q <= prep_d;
+      desc_idx_q <= desc_idx_d;
+      desc_q <= desc_d;
+      next_valid_q <= next_valid_d;
+      next_first_q <= next_first_d;
+      fill_set_q <= fill_set_d;
+    end
+  end
+
+  assign ready_o = ready_q;
+
+  // Load the mask banks
+  // Each bank sits on its own gated clock instead of 400 enable multiplexers.
+  assign active_load = advance;
+  assign shadow_load = (eng_state_q == EngReadEven) || (eng_state_q == EngLand);
+
+  kl_clock_gate u_active_gate (
+      .clk_i    (clk_i),
+      .en_i     (active_load),
+      .test_en_i(1'b0),
+      .clk_o    (active_clk)
+  );
+
+  kl_clock_gate u_shadow_gate (
+      .clk_i    (clk_i),
+      .en_i     (shadow_load),
+      .test_en_i(1'b0),
+      .clk_o    (shadow_clk)
+  );
+
+  always_ff @(posedge active_clk) begin
+    active_q <= shadow_q;
+  end
+
+  // Shift the set in from the macro output
+  // Two loads leave the odd word's low bits on chains 256 to 399 and the even
+  // word on chains 0 to 255, so the bank needs no select.
+  always_ff @(posedge shadow_clk) begin
+    shadow_q <= {shadow_q[UpperChains-1:0], ram_rdata};
+  end
+
+  // Serve the table window
+  assign tbl_word = tbl_req_i.addr[TableAddrWidth-1:LaneIdxWidth];
+  assign tbl_lane = tbl_req_i.addr[LaneIdxWidth-1:0];
+  assign tbl_strb = tbl_req_i.strb;
+  assign tbl_wdata = tbl_req_i.wdata;
+  assign tbl_start = (tbl_state_q == TblIdle) && tbl_req_i.req && !eng_req &&
+                     (eng_state_q == EngIdle) && !start_i;
+
+  always_comb begin
+    tbl_state_d = tbl_state_q;
+    tbl_rdata_d = tbl_rdata_q;
+    tbl_req = 1'b0;
+    tbl_write = 1'b0;
+
+    unique case (tbl_state_q)
+      TblIdle: begin
+        if (tbl_start) begin
+          tbl_req = 1'b1;
+          tbl_state_d = TblData;
+        end
+      end
+
+      TblData: begin
+        if (tbl_req_i.write) begin
+          tbl_req   = 1'b1;
+          tbl_write = 1'b1;
+        end else begin
+          tbl_rdata_d = rdata_lane;
+        end
+        tbl_state_d = TblAck;
+      end
+
+      TblAck: begin
+        tbl_state_d = TblIdle;
+      end
+
+      default: begin
+        tbl_state_d = TblIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_state_q <= TblIdle;
+      tbl_rdata_q <= '0;
+    end else begin
+      tbl_state_q <= tbl_state_d;
+      tbl_rdata_q <= tbl_rdata_d;
+    end
+  end
+
+  assign tbl_rsp_o.ack   = (tbl_state_q == TblAck);
+  assign tbl_rsp_o.rdata = tbl_rdata_q;
+
+  // Merge the write lane
+  // The merge works on the macro output of the read one cycle earlier and
+  // goes straight back into the write data, which saves a 256-bit holding
+  // register.
+  always_comb begin
+    ram_wdata = ram_rdata;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int b = 0; b < LaneBytes; b++) begin
+        if ((tbl_lane == LaneIdxWidth'(lane)) && tbl_strb[b]) begin
+          ram_wdata[lane*LaneWidth+b*ByteWidth+:ByteWidth] = tbl_wdata[b*ByteWidth+:ByteWidth];
+        end
+      end
+    end
+  end
+
+  // Share the macro port
+  assign ram_req   = eng_req || tbl_req;
+  assign ram_write = tbl_write;
+  assign ram_addr  = eng_req ? eng_addr : tbl_word;
+
+  kl_ram_sp #(
+      .Words    (MaskRamWords),
+      .DataWidth(MaskRamDataWidth)
+  ) u_mask_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .write_i(ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // The assertions are disabled by the reset that also clears the flops.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Masking and handshakes
+  `KL_ASSERT(MaskedChainZero_A, !$isunknown(active_q) |-> ((masked_o & active_q) == '0), clk_i,
+             rst_ni)
+  `KL_ASSERT(TblAckWithReq_A, tbl_rsp_o.ack |-> tbl_req_i.req, clk_i, rst_ni)
+  `KL_ASSERT(TblAckPulse_A, tbl_rsp_o.ack |=> !tbl_rsp_o.ack, clk_i, rst_ni)
+  `KL_ASSERT(EventWhenReady_A, event_i.valid |-> ready_q, clk_i, rst_ni)
+  `KL_ASSERT(PortShared_A, !(eng_req && (tbl_state_q == TblData)), clk_i, rst_ni)
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
