@@ -1,0 +1,97 @@
+# Konya-LBIST timing constraints
+
+# Clocks
+set core_period 2353
+set tck_period 20000
+
+create_clock -name core_clk -period $core_period [get_ports clk_i]
+
+# Each reset is listed with its own domain, so it gets port delays as well.
+set tap_input_names {trst_ni tdi_i tap_capture_dr_i tap_shift_dr_i tap_update_dr_i
+  tap_sel_access_i tap_sel_seed_i}
+set tap_output_names {tdo_o}
+set clock_names {clk_i tck_i}
+
+# Sort the ports by domain
+proc port_base_name {port} {
+  regsub {\[.*$} [get_name $port] {} base
+  return $base
+}
+
+set core_inputs {}
+set tap_inputs {}
+foreach port [all_inputs] {
+  set base [port_base_name $port]
+  if {[lsearch -exact $tap_input_names $base] >= 0} {
+    lappend tap_inputs $port
+  } elseif {[lsearch -exact $clock_names $base] < 0} {
+    lappend core_inputs $port
+  }
+}
+
+set core_outputs {}
+set tap_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $tap_output_names [port_base_name $port]] >= 0} {
+    lappend tap_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+set has_tck [llength [get_ports -quiet tck_i]]
+
+if {$has_tck} {
+  create_clock -name tck -period $tck_period [get_ports tck_i]
+
+  # The two clocks are unrelated. Every crossing goes through a kl_sync
+  # synchronizer or carries bundled data that the four-phase handshake holds
+  # stable until the other side has taken it, so no path between them is timed.
+  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks tck]
+}
+
+# Core ports
+# Inputs arrive and outputs are taken within 30 % of the cycle at most. The
+# minimum values give the external hold margin.
+set core_in_max [expr {0.30 * $core_period}]
+set core_in_min [expr {0.05 * $core_period}]
+set core_out_max [expr {0.30 * $core_period}]
+set core_out_min 0
+
+set_input_delay -clock core_clk -max $core_in_max $core_inputs
+set_input_delay -clock core_clk -min $core_in_min $core_inputs
+set_output_delay -clock core_clk -max $core_out_max $core_outputs
+set_output_delay -clock core_clk -min $core_out_min $core_outputs
+
+# TAP ports
+if {$has_tck} {
+  set tap_in_max [expr {0.30 * $tck_period}]
+  set tap_in_min [expr {0.05 * $tck_period}]
+  set tap_out_max [expr {0.30 * $tck_period}]
+  set tap_out_min 0
+
+  set_input_delay -clock tck -max $tap_in_max $tap_inputs
+  set_input_delay -clock tck -min $tap_in_min $tap_inputs
+  set_output_delay -clock tck -max $tap_out_max $tap_outputs
+  set_output_delay -clock tck -min $tap_out_min $tap_outputs
+}
+
+# Resets
+# Both resets are asserted asynchronously and released through kl_rst_sync in
+# their own domain, so the paths from the reset ports are not timed.
+foreach name {rst_ni trst_ni} {
+  set port [get_ports -quiet $name]
+  if {[llength $port]} {
+    set_false_path -from $port
+  }
+}
+
+# Before placement the synchronized resets still drive every flop without a
+# buffer tree, so their recovery and removal checks mean nothing yet. Runs
+# that stop at the floorplan set KL_PRE_PLACEMENT=1 to time data pins only.
+if {[info exists ::env(KL_PRE_PLACEMENT)] && $::env(KL_PRE_PLACEMENT)} {
+  set async_pins [get_pins -quiet -hierarchical {*/RESETN */SETN}]
+  if {[llength $async_pins]} {
+    set_false_path -to $async_pins
+  }
+}
