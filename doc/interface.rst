@@ -186,8 +186,9 @@ two-flop synchronizer in its own domain.
 A core reset alone returns every core-domain register to its reset value,
 drives ``scan_en_o``, ``scan_shift_en_o``, ``scan_mode_o``, ``cc_req_o``,
 ``cc_loc_o``, ``quiesce_req_o``, ``iso_en_o``, ``part_rst_req_o``, ``irq_o``,
-``bist_done_o``, ``bist_fail_o`` and ``scan_in_o`` to 0, and empties the TAP
-seed FIFO. ``pready_o`` stays low from the assertion of ``rst_ni`` until the
+``bist_done_o`` and ``bist_fail_o`` to 0, and empties the TAP seed FIFO.
+``scan_in_o`` is 0 from the first rising edge of ``clk_i`` after the reset is
+asserted, because it follows the PRPG state, which the reset clears. ``pready_o`` stays low from the assertion of ``rst_ni`` until the
 second rising edge of ``clk_i`` after its release, so an APB access that
 starts in that time waits. The tables are not cleared by any reset. The SoC
 must reset the partition whenever it resets this block. The TCK half of the
@@ -367,7 +368,8 @@ pulse, reads 0), and W1C (write 1 to clear).
 
 Every other address is unmapped. An access to it ends with PSLVERR, and a read
 returns 0. Byte strobes apply to RW registers and to table writes. A write
-with ``pstrb_i`` = 0 has no effect and no error.
+with ``pstrb_i`` = 0 to an RW register or a table has no effect and no
+error; to an RO, unmapped or locked address it still ends with PSLVERR.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -567,7 +569,8 @@ APB behaviour
 ~~~~~~~~~~~~~
 
 Register accesses complete in the access phase with no wait states, except in
-the two cycles after a core reset ends. Table accesses insert wait states
+the two cycles after a core reset ends and when a TAP access wins the
+arbiter in the same cycle, which adds one wait state. Table accesses insert wait states
 (see `Tables`_). ``pslverr_o`` is high only in the cycle in which
 ``pready_o`` is high. ``prdata_o`` is 0 except in the completing cycle of a
 read.
@@ -743,7 +746,7 @@ sequence.
 of the PRPG, so at all times ``scan_in_o[c]`` equals the phase shifter output
 of chain c for the current state S. At a shift edge the partition therefore
 takes the phase shifter output of the state before the step. ``scan_in_o`` is
-0 after a core reset until the first seed is loaded.
+0 from the first clock edge of a core reset until the first seed is loaded.
 
 Which state lands in which cell
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

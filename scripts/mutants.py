@@ -95,11 +95,7 @@ def shuf_pick(items, count, tag):
 
 
 def default_test(unit):
-    return {
-        "kl_seq": "unit_seq",
-        "kl_regs": "unit_regs",
-        "kl_part": "unit_part",
-    }.get(unit, "smoke")
+    return "unit_" + unit[len("kl_"):]
 
 
 def draw():

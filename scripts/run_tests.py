@@ -102,18 +102,18 @@ def main():
             work.append(("unit", name, ["bash", unit_script]))
 
     # Top-level tests
-    built = True
     entries = read_list(REGRESSION)
     if not entries:
         log(f"no tests listed in {os.path.relpath(REGRESSION, ROOT)}")
-    if not args.no_build:
-        built = verilator_build()
     for entry in entries:
         name = entry[0]
         work.append(("top", name, [os.path.join(TB_OBJ, "Vkl_tb"), f"+test={name}"] + entry[1:]))
 
     if args.only:
         work = [item for item in work if item[1] in args.only]
+    built = True
+    if any(item[0] == "top" for item in work) and not args.no_build:
+        built = verilator_build()
 
     results = []
     if not built:
@@ -121,6 +121,13 @@ def main():
             if kind == "top":
                 results.append((name, False, 0.0, [], "build failed"))
         work = [item for item in work if item[0] != "top"]
+
+    # Drop signature streams of earlier runs
+    stream_dir = os.path.join(BUILD, "tb")
+    if any(item[0] == "top" for item in work) and os.path.isdir(stream_dir):
+        for name in os.listdir(stream_dir):
+            if name.endswith(".streams"):
+                os.remove(os.path.join(stream_dir, name))
 
     log(f"running {len(work)} tests on {jobs()} workers")
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs()) as pool:

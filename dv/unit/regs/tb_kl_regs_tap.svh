@@ -1,0 +1,406 @@
+// kl_regs TAP tests
+
+// Access TDR fields, written out from the TDR tables
+localparam int AccValid = 45;
+localparam int AccWrite = 44;
+localparam int CapPending = 32;
+localparam int CapOverrun = 35;
+localparam logic [1:0] ResNone = 2'd0;
+localparam logic [1:0] ResDone = 2'd1;
+localparam logic [1:0] ResError = 2'd2;
+localparam logic [1:0] ResDropped = 2'd3;
+
+typedef struct {
+  logic [31:0] rdata;
+  bit          pending;
+  logic [1:0]  result;
+  bit          overrun;
+  logic [15:0] count;
+  logic [11:0] upper;
+} access_status_t;
+
+typedef struct {
+  bit          pending;
+  bit          dropped;
+  bit          overrun;
+  logic [6:0]  level;
+  logic [20:0] count;
+} seed_status_t;
+
+int update_edge;
+int capture_edge;
+int tck_edge;
+
+always @(posedge tck) tck_edge <= tck_edge + 1;
+
+// Drive one TAP state for one rising edge of tck
+task automatic tap_step(input bit capture, input bit shift, input bit update, input bit data_in);
+  @(negedge tck);
+  tap_capture_dr = capture;
+  tap_shift_dr   = shift;
+  tap_update_dr  = update;
+  tdi            = data_in;
+endtask
+
+task automatic tap_idle(input int count);
+  repeat (count) tap_step(1'b0, 1'b0, 1'b0, 1'b0);
+endtask
+
+// Scan one TDR from Run-Test/Idle back to one Run-Test/Idle cycle
+task automatic tap_scan(input bit seed_register, input logic [63:0] data_in,
+                        output logic [63:0] data_out, input bit to_idle = 1'b1);
+  tap_step(1'b0, 1'b0, 1'b0, 1'b0);
+  tap_sel_access = !seed_register;
+  tap_sel_seed   = seed_register;
+  tap_step(1'b1, 1'b0, 1'b0, 1'b0);
+  capture_edge = tck_edge + 1;
+  for (int i = 0; i < 64; i++) begin
+    tap_step(1'b0, 1'b1, 1'b0, data_in[i]);
+    data_out[i] = tdo;
+  end
+  tap_step(1'b0, 1'b0, 1'b0, 1'b0);
+  tap_step(1'b0, 1'b0, 1'b1, 1'b0);
+  update_edge = tck_edge + 1;
+  if (to_idle) tap_step(1'b0, 1'b0, 1'b0, 1'b0);
+endtask
+
+function automatic access_status_t decode_access(input logic [63:0] word);
+  decode_access.rdata   = word[31:0];
+  decode_access.pending = word[CapPending];
+  decode_access.result  = word[34:33];
+  decode_access.overrun = word[CapOverrun];
+  decode_access.count   = word[51:36];
+  decode_access.upper   = word[63:52];
+endfunction
+
+function automatic seed_status_t decode_seed(input logic [63:0] word);
+  decode_seed.pending = word[0];
+  decode_seed.dropped = word[1];
+  decode_seed.overrun = word[2];
+  decode_seed.level   = word[9:3];
+  decode_seed.count   = word[52:32];
+endfunction
+
+// Send an access command; the capture shows the state before it
+task automatic tap_command(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                           input bit to_idle = 1'b1);
+  logic [63:0] word;
+  logic [63:0] unused;
+  word = '0;
+  word[31:0] = wdata;
+  word[43:32] = addr;
+  word[AccWrite] = write;
+  word[AccValid] = 1'b1;
+  tap_scan(1'b0, word, unused, to_idle);
+endtask
+
+// Capture the access status without a command
+task automatic tap_status(output access_status_t status);
+  logic [63:0] word;
+  tap_scan(1'b0, 64'h0, word);
+  status = decode_access(word);
+endtask
+
+task automatic tap_seed(input logic [63:0] seed_value, output seed_status_t status);
+  logic [63:0] word;
+  tap_scan(1'b1, seed_value, word);
+  status = decode_seed(word);
+endtask
+
+// Run a command and wait for its result
+task automatic tap_run(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                       output access_status_t status);
+  tap_command(write, addr, wdata);
+  tap_idle(6);
+  tap_status(status);
+  for (int i = 0; i < 20 && status.pending; i++) begin
+    tap_idle(10);
+    tap_status(status);
+  end
+endtask
+
+// Seed FIFO model
+int          seed_delay;
+int          seed_wait;
+int          stub_level;
+int          seed_pushes;
+logic [63:0] last_seed;
+
+always @(posedge clk) begin
+  #1;
+  seed_push_ack  = 1'b0;
+  seed_push_drop = 1'b0;
+  if (!rst_n) begin
+    stub_level = 0;
+    seed_wait  = 0;
+  end else if (seed_push && seed_wait >= 0) begin
+    seed_wait++;
+    if (seed_wait >= seed_delay) begin
+      seed_push_ack = 1'b1;
+      if (stub_level >= 64) begin
+        seed_push_drop = 1'b1;
+      end else begin
+        stub_level++;
+        last_seed = seed_push_data;
+        seed_pushes++;
+      end
+      seed_wait = -1;
+    end
+  end else begin
+    seed_wait = 0;
+  end
+  fifo_level = 7'(stub_level);
+end
+
+// Read a register through the TAP
+task automatic test_tap_access();
+  access_status_t status;
+  logic [31:0] data;
+  $display("[%0d] test: TAP register access", cycle);
+  tap_status(status);
+  check(status.result == ResNone && !status.pending, "no result before the first command");
+  tap_run(1'b0, AddrId, 32'h0, status);
+  check(status.result == ResDone, "TAP read of ID is done");
+  check_value("TAP read of ID", status.rdata, 32'h4B4C_0100);
+  check_value("TAP_CMD_COUNT in the capture", status.count, 1);
+  check(status.upper == 0, "capture bits 63:52 are 0");
+
+  tap_run(1'b1, AddrIrqEnable, 32'h0000_0006, status);
+  check(status.result == ResDone && status.rdata == 0, "TAP write done with read data 0");
+  read_expect(AddrIrqEnable, 32'h6);
+  tap_run(1'b1, AddrIrqEnable, 32'h0, status);
+
+  tap_run(1'b0, 12'h068, 32'h0, status);
+  check(status.result == ResError && status.rdata == 0, "TAP read of an unmapped address fails");
+  tap_run(1'b1, AddrStatus, 32'h1, status);
+  check(status.result == ResError, "TAP write to an RO register fails");
+  read_expect(AddrTapCmdCount, 32'd5);
+  check_value("TAP_CMD_COUNT in the capture", status.count, 5);
+
+  // Tables through the TAP
+  tap_run(1'b1, 12'h20C, 32'hCAFE_F00D, status);
+  check(status.result == ResDone, "TAP table write done");
+  check(tbl_mem[TableGolden].exists(3) && tbl_mem[TableGolden][3] == 32'hCAFE_F00D,
+        "TAP table write reaches golden word 3");
+  tap_run(1'b0, 12'h20C, 32'h0, status);
+  check_value("TAP table read", status.rdata, 32'hCAFE_F00D);
+  apb_read(12'h20C, data, status.pending);
+  check_value("APB read of the TAP table write", data, 32'hCAFE_F00D);
+endtask
+
+// Measure the capture distance after Update-DR
+int pending_at[11];
+int valid_at[11];
+
+task automatic test_tap_latency();
+  access_status_t status;
+  int distance;
+  int command_edge;
+  int first_valid;
+  $display("[%0d] test: TAP result latency", cycle);
+  for (int trial = 0; trial < 16; trial++) begin
+    for (int target = 2; target <= 10; target++) begin
+      tap_command(1'b0, AddrHoldoff, 32'h0, target > 2);
+      command_edge = update_edge;
+      if (target > 2) tap_idle(target - 3);
+      tap_status(status);
+      distance = capture_edge - command_edge;
+      check(distance == target, $sformatf("capture %0d edges after Update-DR", distance));
+      if (status.pending) begin
+        pending_at[distance]++;
+        tap_idle(20);
+      end else begin
+        valid_at[distance]++;
+        check(status.result == ResDone && status.rdata == 32'd16,
+              "captured result matches the command");
+      end
+    end
+  end
+  first_valid = 0;
+  for (int d = 10; d >= 2; d--) begin
+    if (pending_at[d] == 0) first_valid = d;
+    $display("[%0d]   capture %0d edges after Update-DR: %0d pending, %0d valid", cycle, d,
+             pending_at[d], valid_at[d]);
+  end
+  $display("[%0d] register result always valid from %0d edges after Update-DR", cycle,
+           first_valid);
+  check(first_valid != 0 && first_valid <= 8, "register result valid 8 edges after Update-DR");
+  check(pending_at[2] > 0, "PENDING seen in a capture 2 edges after Update-DR");
+endtask
+
+// Drop a command while one is in flight
+task automatic test_tap_overrun();
+  access_status_t status;
+  logic [31:0] data;
+  $display("[%0d] test: TAP command overrun", cycle);
+  tbl_delay[TableGolden] = 2000;
+  tap_command(1'b0, 12'h20C, 32'h0);
+  tap_idle(6);
+  tap_command(1'b0, AddrId, 32'h0);
+  tap_idle(6);
+  tap_status(status);
+  check(status.pending, "slow table read still pending");
+  check(status.overrun, "OVERRUN after a command while one is in flight");
+  tbl_delay[TableGolden] = 2;
+  for (int i = 0; i < 20 && status.pending; i++) begin
+    tap_idle(50);
+    tap_status(status);
+  end
+  check_value("first command result survives the drop", status.rdata, 32'hCAFE_F00D);
+  read_reg(AddrStatus, data);
+  check(data[StSeedOverrun], "SEED_OVERRUN after a dropped TAP command");
+  program_legal();
+  start_run();
+  end_run();
+  read_reg(AddrStatus, data);
+  check(!data[StSeedOverrun], "legal START clears SEED_OVERRUN");
+  tap_idle(30);
+  tap_status(status);
+  check(!status.overrun, "OVERRUN clears after START");
+  check_value("TAP_CMD_COUNT cleared by START", status.count, 0);
+endtask
+
+// Push seeds through the seed TDR
+task automatic test_tap_seeds();
+  seed_status_t status;
+  logic [31:0] data;
+  $display("[%0d] test: TAP seeds", cycle);
+  seed_delay = 1;
+  tap_seed(64'h0123_4567_89AB_CDEF, status);
+  tap_idle(6);
+  check_value("first seed data", last_seed, 64'h0123_4567_89AB_CDEF);
+  tap_seed(64'hFEDC_BA98_7654_3210, status);
+  check(!status.pending && !status.dropped, "first seed accepted");
+  check_value("level after one seed", status.level, 1);
+  check_value("TAP_SEED_COUNT after one seed", status.count, 1);
+  tap_idle(6);
+  read_expect(AddrTapSeedCount, 32'd2);
+  read_expect(AddrSeedFifo, 32'd2);
+  check_value("second seed data", last_seed, 64'hFEDC_BA98_7654_3210);
+
+  // Count a seed in flight in the level
+  seed_delay = 3000;
+  tap_seed(64'h1, status);
+  tap_idle(6);
+  tap_seed(64'h2, status);
+  check(status.pending, "slow seed pending");
+  check_value("level with a seed in flight", status.level, 3);
+  tap_idle(6);
+  tap_seed(64'h0, status);
+  check(status.pending && status.overrun, "seed while one is in flight sets OVERRUN");
+  seed_delay = 1;
+  repeat (30) tap_idle(10);
+  tap_seed(64'h0, status);
+  tap_idle(6);
+  check(!status.pending, "slow seed done");
+
+  // Fill the FIFO and drop one
+  stub_level = 64;
+  tap_seed(64'h3, status);
+  tap_idle(6);
+  tap_seed(64'h4, status);
+  check(status.dropped, "DROPPED when the FIFO is full");
+  check(status.overrun, "OVERRUN when the FIFO is full");
+  tap_idle(6);
+  read_reg(AddrStatus, data);
+  check(data[StSeedOverrun], "SEED_OVERRUN when the FIFO is full");
+  stub_level = 0;
+  tap_idle(6);
+endtask
+
+// Meet APB and TAP in the arbiter
+task automatic collide_write(input logic [11:0] addr, input logic [31:0] value,
+                             input bit expect_error, output int waits);
+  bit error;
+  fork
+    tap_command(1'b1, addr, value);
+    begin
+      // Start the APB setup in the cycle the TAP request reaches the arbiter
+      do tick(); while (!(dut.u_cmd_cdc.cmd_req_s && dut.u_cmd_cdc.cmd_state_q == 0));
+      apb_write(addr, value, 4'hF, error);
+      waits = last_waits;
+      check(error == expect_error, $sformatf("APB write at the collision, PSLVERR %0b", error));
+    end
+  join
+endtask
+
+task automatic test_tap_collisions();
+  access_status_t status;
+  logic [31:0] data;
+  int waits;
+  int count_before;
+  $display("[%0d] test: APB and TAP collisions", cycle);
+  core_reset();
+  tap_idle(20);
+  program_legal();
+
+  // First collision goes to APB, both STARTs meet
+  count_before = start_count;
+  collide_write(AddrCtrl, CtrlStart, 1'b0, waits);
+  check(waits == 0, "APB wins the first collision");
+  tap_idle(6);
+  tap_status(status);
+  check(status.result == ResError, "later TAP START ends with RESULT 2");
+  check(start_count == count_before + 1, "one start from two STARTs");
+
+  // Second collision goes to the TAP, both ABORTs meet
+  count_before = abort_count;
+  collide_write(AddrCtrl, CtrlAbort, 1'b0, waits);
+  check(waits == 1, $sformatf("TAP wins the second collision, APB waits %0d", waits));
+  tap_idle(6);
+  tap_status(status);
+  check(status.result == ResDone, "TAP ABORT done");
+  check(abort_count == count_before + 1, "one abort_o from two ABORTs");
+  read_reg(AddrStatus, data);
+  check(data[StAbortApb] && data[StAbortTap], "ABORT_APB and ABORT_TAP both set");
+  end_run();
+endtask
+
+// Resets on one side only
+task automatic test_tap_resets();
+  access_status_t status;
+  int aborts;
+  $display("[%0d] test: TAP and core resets", cycle);
+
+  // A core reset drops the command in flight
+  tbl_delay[TableGolden] = 2000;
+  tap_command(1'b0, 12'h20C, 32'h0);
+  tap_idle(4);
+  core_reset();
+  tap_idle(10);
+  tap_status(status);
+  check(!status.pending && status.result == ResDropped, "core reset drops the command");
+  tbl_delay[TableGolden] = 2;
+  tap_run(1'b0, AddrId, 32'h0, status);
+  check(status.result == ResDone && status.rdata == 32'h4B4C_0100, "commands work after");
+
+  // A TCK reset keeps the run and the core counters
+  program_legal();
+  start_run();
+  tap_run(1'b1, AddrIrqEnable, 32'h1, status);
+  aborts = abort_count;
+  @(negedge tck);
+  trst_n = 1'b0;
+  tap_idle(3);
+  trst_n = 1'b1;
+  check(part_busy && abort_count == aborts, "run continues through a TCK reset");
+  tap_idle(20);
+  tap_status(status);
+  check(status.result == ResNone, "TCK reset clears the result");
+  check_value("TAP_CMD_COUNT after a TCK reset", status.count, 1);
+  end_run();
+  write_ok(AddrIrqEnable, 32'h0);
+endtask
+
+task automatic run_tap_tests();
+  @(negedge tck);
+  trst_n = 1'b1;
+  seed_delay = 1;
+  tap_idle(10);
+  test_tap_access();
+  test_tap_latency();
+  test_tap_overrun();
+  test_tap_seeds();
+  test_tap_collisions();
+  test_tap_resets();
+endtask

@@ -1,0 +1,83 @@
+// APB4 slave front end
+
+`include "kl_assert.svh"
+
+module kl_regs_apb
+  import kl_pkg::*;
+  import kl_regs_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          psel_i,
+    input  logic                          penable_i,
+    input  logic                          pwrite_i,
+    input  logic       [ApbAddrWidth-1:0] paddr_i,
+    input  logic       [ApbDataWidth-1:0] pwdata_i,
+    input  logic       [   StrbWidth-1:0] pstrb_i,
+    output logic       [ApbDataWidth-1:0] prdata_o,
+    output logic                          pready_o,
+    output logic                          pslverr_o,
+    output logic                          req_o,
+    output kl_access_t                    access_o,
+    input  logic                          done_i,
+    input  logic                          error_i,
+    input  logic       [ApbDataWidth-1:0] rdata_i
+);
+
+  logic                    awake_q;
+  logic                    pready_q;
+  logic                    pslverr_q;
+  logic [ApbDataWidth-1:0] prdata_q;
+
+  // Wake one edge after reset
+  // The access is carried out on the edge that ends the setup phase and
+  // answered from flops, so the first pready_o comes two edges after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  // Request from setup until the answer
+  assign req_o = psel_i && awake_q && !pready_q;
+
+  assign access_o.write = pwrite_i;
+  assign access_o.addr = paddr_i;
+  assign access_o.wdata = pwdata_i;
+  assign access_o.strb = pwrite_i ? pstrb_i : '0;
+
+  // Register the answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= req_o && done_i;
+      pslverr_q <= req_o && done_i && error_i;
+      prdata_q  <= (req_o && done_i && !pwrite_i && !error_i) ? rdata_i : '0;
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Check the answer
+  `KL_ASSERT(ErrorWithReady_A, pslverr_o |-> pready_o, clk_i, rst_ni)
+  `KL_ASSERT(DataWithReady_A, !pready_o |-> prdata_o == '0, clk_i, rst_ni)
+  `KL_ASSERT(ReadyIsPulse_A, pready_o |=> !pready_o, clk_i, rst_ni)
+  `KL_ASSERT(DoneWithRequest_A, done_i |-> req_o, clk_i, rst_ni)
+  `KL_ASSERT(ReadyInTransfer_A, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
+
+  // Check the master
+  `KL_ASSERT(HoldAddress_A, req_o && !done_i |=> psel_i && $stable(paddr_i) && $stable(pwrite_i),
+             clk_i, rst_ni)
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
