@@ -195,8 +195,9 @@ must reset the partition whenever it resets this block. The TCK half of the
 crossing sees the core reset as a synchronized clear and reports a command in
 flight as dropped.
 
-A TCK reset alone returns the TDRs and the TCK half of the crossing to their
-reset values. A run in progress continues. A command that the core half had
+A TCK reset alone returns the TDR control state and the TCK half of the
+crossing to their reset values. The TDR shift registers are not reset,
+because every scan loads them at Capture-DR first. A run in progress continues. A command that the core half had
 already accepted completes in the core domain, and its result is lost; the
 tester recovers it from the counters (see `TAP test data registers`_).
 
@@ -754,7 +755,8 @@ Which state lands in which cell
 Number the shift edges of pattern *p* j = 0 to L - 1, and the cells of a chain
 of exactly L flops by their distance from the scan output, position 0 being
 the flop that drives ``scan_out_i``. The bit shifted in at edge j ends in
-position L - 1 - j when the load completes. If pattern *p* begins with
+position j when the load completes, so the first bit of a load ends next to
+the scan output. If pattern *p* begins with
 PRPG state T (the seed itself after a reseed), edge j shifts in the phase
 shifter output of T stepped j times. Without a reseed, pattern p + 1 begins
 with T stepped L times.
@@ -799,7 +801,8 @@ whatever descriptor 0 holds. The response of pattern *p* is masked with the
 set of the range that contains *p*. The block moves to range d + 1 in the
 window after the capture of pattern F_(d+1), before the unload of its
 response. A descriptor whose first
-pattern is not greater than that of the range before it is never reached, so
+pattern is not greater than the first pattern of the range before it (0 for
+range 0) is never reached, so
 that range and all later ones are not used. A mask that blocks every chain is
 legal; the compactor then sees zeros.
 
