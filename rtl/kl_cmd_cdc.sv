@@ -25,12 +25,10 @@ module kl_cmd_cdc
     input  logic                              tck_notice_i,
     output logic                              tck_echo_o,
     output logic                              tap_req_o,
-    output kl_access_t                        tap_access_o,
     input  logic                              tap_done_i,
     input  logic                              tap_error_i,
     input  logic         [  ApbDataWidth-1:0] tap_rdata_i,
     output logic                              seed_push_o,
-    output logic         [     PrpgWidth-1:0] seed_push_data_o,
     input  logic                              seed_push_ack_i,
     input  logic                              seed_push_drop_i,
     input  logic         [FifoLevelWidth-1:0] fifo_level_i,
@@ -51,39 +49,48 @@ module kl_cmd_cdc
 
   localparam int unsigned SyncWidth = 5;
 
-  logic         [ SyncWidth-1:0] sync_in;
-  logic         [ SyncWidth-1:0] sync_out;
-  logic                          cmd_req_s;
-  logic                          seed_req_s;
-  logic                          mirror_ack_s;
-  logic                          core_echo_s;
-  logic                          tck_notice_s;
+  logic        [     SyncWidth-1:0] sync_in;
+  logic        [     SyncWidth-1:0] sync_out;
+  logic                             cmd_req_s;
+  logic                             seed_req_s;
+  logic                             mirror_ack_s;
+  logic                             core_echo_s;
+  logic                             tck_notice_s;
 
-  chan_state_e                   cmd_state_q;
-  chan_state_e                   cmd_state_d;
-  logic                          cmd_armed_q;
-  logic                          cmd_ack_q;
-  kl_cmd_rsp_t                   cmd_rsp_q;
-  logic         [EpochWidth-1:0] cmd_epoch_q;
+  chan_state_e                      cmd_state_q;
+  chan_state_e                      cmd_state_d;
+  logic                             cmd_armed_q;
+  logic                             cmd_ack_q;
+  logic                             cmd_error_q;
+  logic        [  ApbDataWidth-1:0] cmd_rdata_q;
+  logic        [ TapCountWidth-1:0] cmd_count_q;
+  logic        [    EpochWidth-1:0] cmd_epoch_q;
 
-  chan_state_e                   seed_state_q;
-  chan_state_e                   seed_state_d;
-  logic                          seed_armed_q;
-  logic                          seed_ack_q;
-  logic                          seed_dropped_q;
-  kl_seed_rsp_t                  seed_rsp_q;
-  logic         [EpochWidth-1:0] seed_epoch_q;
-  logic         [EpochWidth-1:0] seed_epoch_late_q;
+  chan_state_e                      seed_state_q;
+  chan_state_e                      seed_state_d;
+  logic                             seed_armed_q;
+  logic                             seed_ack_q;
+  logic                             seed_dropped_q;
+  logic        [SeedCountWidth-1:0] seed_count_q;
+  logic        [FifoLevelWidth-1:0] seed_level_q;
+  logic        [    EpochWidth-1:0] seed_epoch_q;
+  logic        [    EpochWidth-1:0] seed_epoch_late_q;
 
-  logic                          mirror_req_q;
-  kl_mirror_t                    mirror_q;
-  logic                          start_toggle_q;
-  logic                          core_notice_q;
-  logic                          tck_echo_q;
-  logic                          tck_clear;
-  logic                          between_commands;
-  logic                          mirror_launch;
-  logic                          mirror_taken;
+  logic                             cmd_finish;
+  logic                             seed_finish;
+  logic                             done_clk;
+  logic                             cmd_clk;
+  logic                             seed_clk;
+  logic                             mirror_clk;
+  logic                             mirror_req_q;
+  kl_mirror_t                       mirror_q;
+  logic                             start_toggle_q;
+  logic                             core_notice_q;
+  logic                             tck_echo_q;
+  logic                             tck_clear;
+  logic                             between_commands;
+  logic                             mirror_launch;
+  logic                             mirror_taken;
 
   // Synchronize the TCK levels
   assign sync_in = {cmd_req_i, seed_req_i, mirror_ack_i, core_echo_i, tck_notice_i};
@@ -123,33 +130,48 @@ module kl_cmd_cdc
     if (tck_clear) cmd_state_d = ChanIdle;
   end
 
-  assign tap_req_o          = cmd_state_q == ChanWork;
-  assign tap_access_o.write = cmd_i.write;
-  assign tap_access_o.addr  = cmd_i.addr;
-  assign tap_access_o.wdata = cmd_i.wdata;
-  assign tap_access_o.strb  = '1;
+  assign tap_req_o = cmd_state_q == ChanWork;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_state_q <= ChanIdle;
       cmd_armed_q <= 1'b0;
       cmd_ack_q   <= 1'b0;
-      cmd_rsp_q   <= '0;
       cmd_epoch_q <= '0;
     end else begin
       cmd_state_q <= cmd_state_d;
       cmd_armed_q <= (cmd_armed_q || !cmd_req_s) && !tck_clear;
       cmd_ack_q   <= cmd_state_d == ChanAck;
-      if (tap_done_i) begin
-        cmd_rsp_q.error <= tap_error_i;
-        cmd_rsp_q.rdata <= tap_rdata_i;
-      end
-      if (cmd_state_q == ChanFinish) begin
-        cmd_rsp_q.cmd_count <= cmd_count_i;
-        cmd_rsp_q.epoch     <= cmd_epoch_q + 1'b1;
-        cmd_epoch_q         <= cmd_epoch_q + 1'b1;
-      end
+      if (cmd_finish) cmd_epoch_q <= cmd_epoch_q + 1'b1;
     end
+  end
+
+  // Hold the answer
+  // The TCK side reads these flops only while the acknowledge is high, so
+  // they need no reset. The epoch of the answer is cmd_epoch_q itself.
+  assign cmd_finish = cmd_state_q == ChanFinish;
+
+  kl_clock_gate u_done_gate (
+      .clk_i    (clk_i),
+      .en_i     (tap_done_i),
+      .test_en_i(1'b0),
+      .clk_o    (done_clk)
+  );
+
+  kl_clock_gate u_cmd_gate (
+      .clk_i    (clk_i),
+      .en_i     (cmd_finish),
+      .test_en_i(1'b0),
+      .clk_o    (cmd_clk)
+  );
+
+  always_ff @(posedge done_clk) begin
+    cmd_error_q <= tap_error_i;
+    cmd_rdata_q <= tap_rdata_i;
+  end
+
+  always_ff @(posedge cmd_clk) begin
+    cmd_count_q <= cmd_count_i;
   end
 
   // Run the seed channel
@@ -174,7 +196,6 @@ module kl_cmd_cdc
   end
 
   assign seed_push_o       = seed_state_q == ChanWork;
-  assign seed_push_data_o  = seed_i;
   assign tap_seed_accept_o = seed_push_o && seed_push_ack_i && !seed_push_drop_i;
   assign tap_seed_drop_o   = seed_push_o && seed_push_ack_i && seed_push_drop_i;
 
@@ -183,8 +204,6 @@ module kl_cmd_cdc
       seed_state_q      <= ChanIdle;
       seed_armed_q      <= 1'b0;
       seed_ack_q        <= 1'b0;
-      seed_dropped_q    <= 1'b0;
-      seed_rsp_q        <= '0;
       seed_epoch_q      <= '0;
       seed_epoch_late_q <= '0;
     end else begin
@@ -192,15 +211,26 @@ module kl_cmd_cdc
       seed_armed_q      <= (seed_armed_q || !seed_req_s) && !tck_clear;
       seed_ack_q        <= seed_state_d == ChanAck;
       seed_epoch_late_q <= seed_epoch_q;
-      if (seed_push_o && seed_push_ack_i) seed_dropped_q <= seed_push_drop_i;
-      if (seed_state_q == ChanFinish) begin
-        seed_rsp_q.dropped    <= seed_dropped_q;
-        seed_rsp_q.seed_count <= seed_count_i;
-        seed_rsp_q.level      <= fifo_level_i;
-        seed_rsp_q.epoch      <= seed_epoch_q + 1'b1;
-        seed_epoch_q          <= seed_epoch_q + 1'b1;
-      end
+      if (seed_finish) seed_epoch_q <= seed_epoch_q + 1'b1;
     end
+  end
+
+  assign seed_finish = seed_state_q == ChanFinish;
+
+  kl_clock_gate u_seed_gate (
+      .clk_i    (clk_i),
+      .en_i     (seed_finish),
+      .test_en_i(1'b0),
+      .clk_o    (seed_clk)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (seed_push_o && seed_push_ack_i) seed_dropped_q <= seed_push_drop_i;
+  end
+
+  always_ff @(posedge seed_clk) begin
+    seed_count_q <= seed_count_i;
+    seed_level_q <= fifo_level_i;
   end
 
   // Copy the status to the TCK side
@@ -214,24 +244,33 @@ module kl_cmd_cdc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mirror_req_q   <= 1'b0;
-      mirror_q       <= '0;
       start_toggle_q <= 1'b0;
     end else begin
       if (start_i) start_toggle_q <= !start_toggle_q;
       if (tck_notice_s) begin
         mirror_req_q <= 1'b0;
       end else if (mirror_launch) begin
-        mirror_req_q          <= 1'b1;
-        mirror_q.start_toggle <= start_toggle_q;
-        mirror_q.cmd_count    <= cmd_count_i;
-        mirror_q.cmd_epoch    <= cmd_epoch_q;
-        mirror_q.seed_count   <= seed_count_i;
-        mirror_q.level        <= fifo_level_i;
-        mirror_q.seed_epoch   <= seed_epoch_late_q;
+        mirror_req_q <= 1'b1;
       end else if (mirror_taken) begin
         mirror_req_q <= 1'b0;
       end
     end
+  end
+
+  kl_clock_gate u_mirror_gate (
+      .clk_i    (clk_i),
+      .en_i     (mirror_launch),
+      .test_en_i(1'b0),
+      .clk_o    (mirror_clk)
+  );
+
+  always_ff @(posedge mirror_clk) begin
+    mirror_q.start_toggle <= start_toggle_q;
+    mirror_q.cmd_count    <= cmd_count_i;
+    mirror_q.cmd_epoch    <= cmd_epoch_q;
+    mirror_q.seed_count   <= seed_count_i;
+    mirror_q.level        <= fifo_level_i;
+    mirror_q.seed_epoch   <= seed_epoch_late_q;
   end
 
   // Take TCK drops reported with the mirror acknowledge
@@ -248,22 +287,32 @@ module kl_cmd_cdc
     end
   end
 
-  assign cmd_ack_o     = cmd_ack_q;
-  assign cmd_rsp_o     = cmd_rsp_q;
-  assign seed_ack_o    = seed_ack_q;
-  assign seed_rsp_o    = seed_rsp_q;
-  assign mirror_req_o  = mirror_req_q;
-  assign mirror_o      = mirror_q;
+  assign cmd_ack_o = cmd_ack_q;
+  assign cmd_rsp_o = '{
+          error: cmd_error_q,
+          rdata: cmd_rdata_q,
+          cmd_count: cmd_count_q,
+          epoch: cmd_epoch_q
+      };
+  assign seed_rsp_o = '{
+          dropped: seed_dropped_q,
+          seed_count: seed_count_q,
+          level: seed_level_q,
+          epoch: seed_epoch_q
+      };
+  assign seed_ack_o = seed_ack_q;
+  assign mirror_req_o = mirror_req_q;
+  assign mirror_o = mirror_q;
   assign core_notice_o = core_notice_q;
-  assign tck_echo_o    = tck_echo_q;
+  assign tck_echo_o = tck_echo_q;
 
   /* verilator lint_off SYNCASYNCNET */
 
   // Check the handshakes
   `KL_ASSERT(CmdAckNeedsReq_A, $rose(cmd_ack_q) |-> $past(cmd_req_s), clk_i, rst_ni)
   `KL_ASSERT(SeedAckNeedsReq_A, $rose(seed_ack_q) |-> $past(seed_req_s), clk_i, rst_ni)
-  `KL_ASSERT(CmdRspStable_A, cmd_ack_q |=> !cmd_ack_q || $stable(cmd_rsp_q), clk_i, rst_ni)
-  `KL_ASSERT(SeedRspStable_A, seed_ack_q |=> !seed_ack_q || $stable(seed_rsp_q), clk_i, rst_ni)
+  `KL_ASSERT(CmdRspStable_A, cmd_ack_q |=> !cmd_ack_q || $stable(cmd_rsp_o), clk_i, rst_ni)
+  `KL_ASSERT(SeedRspStable_A, seed_ack_q |=> !seed_ack_q || $stable(seed_rsp_o), clk_i, rst_ni)
   `KL_ASSERT(MirrorStable_A, mirror_req_q |=> !mirror_req_q || $stable(mirror_q), clk_i, rst_ni)
   `KL_ASSERT(MirrorFourPhase_A, $rose(mirror_req_q) |-> $past(!mirror_ack_s), clk_i, rst_ni)
   `KL_ASSERT(PushHeld_A, seed_push_o && !seed_push_ack_i |=> seed_push_o && $stable(seed_i), clk_i,

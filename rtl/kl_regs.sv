@@ -77,6 +77,10 @@ module kl_regs
   kl_access_t                        apb_access;
   logic                              apb_done;
 
+  // Table windows
+  logic         [    TableCount-1:0] tbl_req;
+  logic         [TableAddrWidth-1:0] tbl_addr;
+
   // TAP side, core domain
   logic                              tap_req;
   kl_access_t                        tap_access;
@@ -96,7 +100,6 @@ module kl_regs
   logic                              cmd_ack;
   kl_cmd_rsp_t                       cmd_rsp;
   logic                              seed_req;
-  logic         [     PrpgWidth-1:0] seed;
   logic                              seed_ack;
   kl_seed_rsp_t                      seed_rsp;
   logic                              mirror_req;
@@ -115,6 +118,18 @@ module kl_regs
   logic         [ TapCountWidth-1:0] tap_cmd_count;
   logic         [SeedCountWidth-1:0] tap_seed_count;
 
+  // Present both requesters to the arbiter
+  // Both hold their access until it is answered, so the table windows are
+  // driven straight from the arbitrated access.
+  assign apb_access.write = pwrite_i;
+  assign apb_access.addr  = paddr_i;
+  assign apb_access.wdata = pwdata_i;
+  assign apb_access.strb  = pwrite_i ? pstrb_i : '0;
+  assign tap_access.write = cmd.write;
+  assign tap_access.addr  = cmd.addr;
+  assign tap_access.wdata = cmd.wdata;
+  assign tap_access.strb  = '1;
+
   kl_regs_apb u_apb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -122,13 +137,10 @@ module kl_regs
       .penable_i(penable_i),
       .pwrite_i (pwrite_i),
       .paddr_i  (paddr_i),
-      .pwdata_i (pwdata_i),
-      .pstrb_i  (pstrb_i),
       .prdata_o (prdata_o),
       .pready_o (pready_o),
       .pslverr_o(pslverr_o),
       .req_o    (apb_req),
-      .access_o (apb_access),
       .done_i   (apb_done),
       .error_i  (access_error),
       .rdata_i  (access_rdata)
@@ -171,11 +183,10 @@ module kl_regs
       .diag_fail_i      (diag_fail_i),
       .diag_status_i    (diag_status_i),
       .patterns_done_i  (patterns_done_i),
-      .seed_tbl_req_o   (seed_tbl_req_o),
+      .tbl_req_o        (tbl_req),
+      .tbl_addr_o       (tbl_addr),
       .seed_tbl_rsp_i   (seed_tbl_rsp_i),
-      .mask_tbl_req_o   (mask_tbl_req_o),
       .mask_tbl_rsp_i   (mask_tbl_rsp_i),
-      .golden_tbl_req_o (golden_tbl_req_o),
       .golden_tbl_rsp_i (golden_tbl_rsp_i),
       .fifo_level_i     (fifo_level_i),
       .tap_seed_accept_i(tap_seed_accept),
@@ -188,6 +199,19 @@ module kl_regs
       .bist_fail_o      (bist_fail_o)
   );
 
+  // Drive the table windows
+  always_comb begin
+    golden_tbl_req_o.req   = tbl_req[TableGolden];
+    golden_tbl_req_o.write = access.write;
+    golden_tbl_req_o.addr  = tbl_addr;
+    golden_tbl_req_o.wdata = access.wdata;
+    golden_tbl_req_o.strb  = access.strb;
+    seed_tbl_req_o         = golden_tbl_req_o;
+    seed_tbl_req_o.req     = tbl_req[TableSeed];
+    mask_tbl_req_o         = golden_tbl_req_o;
+    mask_tbl_req_o.req     = tbl_req[TableMask];
+  end
+
   kl_cmd_cdc u_cmd_cdc (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -196,7 +220,7 @@ module kl_regs
       .cmd_ack_o        (cmd_ack),
       .cmd_rsp_o        (cmd_rsp),
       .seed_req_i       (seed_req),
-      .seed_i           (seed),
+      .seed_i           (seed_push_data_o),
       .seed_ack_o       (seed_ack),
       .seed_rsp_o       (seed_rsp),
       .mirror_req_o     (mirror_req),
@@ -208,12 +232,10 @@ module kl_regs
       .tck_notice_i     (tck_notice),
       .tck_echo_o       (tck_echo),
       .tap_req_o        (tap_req),
-      .tap_access_o     (tap_access),
       .tap_done_i       (tap_done),
       .tap_error_i      (access_error),
       .tap_rdata_i      (access_rdata),
       .seed_push_o      (seed_push_o),
-      .seed_push_data_o (seed_push_data_o),
       .seed_push_ack_i  (seed_push_ack_i),
       .seed_push_drop_i (seed_push_drop_i),
       .fifo_level_i     (fifo_level_i),
@@ -240,7 +262,7 @@ module kl_regs
       .cmd_ack_i       (cmd_ack),
       .cmd_rsp_i       (cmd_rsp),
       .seed_req_o      (seed_req),
-      .seed_o          (seed),
+      .seed_o          (seed_push_data_o),
       .seed_ack_i      (seed_ack),
       .seed_rsp_i      (seed_rsp),
       .mirror_req_i    (mirror_req),

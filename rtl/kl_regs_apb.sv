@@ -4,29 +4,29 @@
 
 module kl_regs_apb
   import kl_pkg::*;
-  import kl_regs_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          psel_i,
-    input  logic                          penable_i,
-    input  logic                          pwrite_i,
-    input  logic       [ApbAddrWidth-1:0] paddr_i,
-    input  logic       [ApbDataWidth-1:0] pwdata_i,
-    input  logic       [   StrbWidth-1:0] pstrb_i,
-    output logic       [ApbDataWidth-1:0] prdata_o,
-    output logic                          pready_o,
-    output logic                          pslverr_o,
-    output logic                          req_o,
-    output kl_access_t                    access_o,
-    input  logic                          done_i,
-    input  logic                          error_i,
-    input  logic       [ApbDataWidth-1:0] rdata_i
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    // The address is watched by the checks only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
+    output logic                    req_o,
+    input  logic                    done_i,
+    input  logic                    error_i,
+    input  logic [ApbDataWidth-1:0] rdata_i
 );
 
   logic                    awake_q;
   logic                    pready_q;
   logic                    pslverr_q;
+  logic                    read_ok_q;
   logic [ApbDataWidth-1:0] prdata_q;
 
   // Wake one edge after reset
@@ -43,27 +43,28 @@ module kl_regs_apb
   // Request from setup until the answer
   assign req_o = psel_i && awake_q && !pready_q;
 
-  assign access_o.write = pwrite_i;
-  assign access_o.addr = paddr_i;
-  assign access_o.wdata = pwdata_i;
-  assign access_o.strb = pwrite_i ? pstrb_i : '0;
-
   // Register the answer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
-      prdata_q  <= '0;
+      read_ok_q <= 1'b0;
     end else begin
       pready_q  <= req_o && done_i;
       pslverr_q <= req_o && done_i && error_i;
-      prdata_q  <= (req_o && done_i && !pwrite_i && !error_i) ? rdata_i : '0;
+      read_ok_q <= req_o && done_i && !pwrite_i && !error_i;
     end
+  end
+
+  // Hold the read data
+  // The data flops are not reset, because read_ok_q gates them to 0.
+  always_ff @(posedge clk_i) begin
+    prdata_q <= rdata_i;
   end
 
   assign pready_o  = pready_q;
   assign pslverr_o = pslverr_q;
-  assign prdata_o  = prdata_q;
+  assign prdata_o  = read_ok_q ? prdata_q : '0;
 
   /* verilator lint_off SYNCASYNCNET */
 

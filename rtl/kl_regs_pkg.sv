@@ -6,6 +6,7 @@ package kl_regs_pkg;
   localparam int unsigned StrbWidth = ApbDataWidth / 8;
   localparam int unsigned EpochWidth = 2;
   localparam int unsigned SeedCountWidth = PatWidth;
+  localparam int unsigned TableCount = 3;
 
   // One register or table access, from APB or from the TAP
   typedef struct packed {

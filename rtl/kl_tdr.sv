@@ -46,15 +46,18 @@ module kl_tdr
   logic                             core_notice_s;
   logic                             tck_echo_s;
 
-  // Shift registers
-  logic        [      TdrWidth-1:0] access_tdr_q;
-  logic        [      TdrWidth-1:0] access_tdr_d;
-  logic        [      TdrWidth-1:0] seed_tdr_q;
-  logic        [      TdrWidth-1:0] seed_tdr_d;
+  // Shift register, shared by both TDRs
+  logic        [      TdrWidth-1:0] tdr_q;
+  logic        [      TdrWidth-1:0] tdr_d;
+  logic                             tdr_active;
+  logic                             tdr_clk;
+  logic        [      TdrWidth-1:0] access_capture;
+  logic        [      TdrWidth-1:0] seed_capture;
 
   // Access command state
   kl_tap_cmd_t                      cmd_q;
-  kl_tap_cmd_t                      cmd_d;
+  logic                             cmd_load;
+  logic                             cmd_clk;
   logic                             cmd_req_q;
   logic                             cmd_req_d;
   logic                             cmd_pending_q;
@@ -72,7 +75,8 @@ module kl_tdr
 
   // Seed state
   logic        [     PrpgWidth-1:0] seed_q;
-  logic        [     PrpgWidth-1:0] seed_d;
+  logic                             seed_load;
+  logic                             seed_clk;
   logic                             seed_req_q;
   logic                             seed_req_d;
   logic                             seed_pending_q;
@@ -130,16 +134,17 @@ module kl_tdr
 
   // Decode the TAP events
   // No command is taken while either reset notice is outstanding.
-  assign access_update = tap_sel_access_i && tap_update_dr_i && access_tdr_q[AccessValidBit];
+  assign access_update = tap_sel_access_i && tap_update_dr_i && tdr_q[AccessValidBit];
   assign seed_update = tap_sel_seed_i && tap_update_dr_i;
   assign closed = core_notice_s || tck_notice_q;
   assign cmd_answer = cmd_req_q && cmd_ack_s;
   assign seed_answer = seed_req_q && seed_ack_s;
   assign mirror_take = mirror_req_s && !mirror_ack_q && mirror_armed_q && !closed;
+  assign cmd_load = access_update && !closed && !cmd_pending_q;
+  assign seed_load = seed_update && !closed && !seed_pending_q;
 
   // Run the access command
   always_comb begin
-    cmd_d         = cmd_q;
     cmd_req_d     = cmd_req_q;
     cmd_pending_d = cmd_pending_q;
     result_d      = result_q;
@@ -175,11 +180,7 @@ module kl_tdr
     if (access_update) begin
       if (closed) begin
         result_d = ResultDropped;
-        rdata_d  = '0;
       end else if (!cmd_pending_q) begin
-        cmd_d.write   = access_tdr_q[AccessWriteBit];
-        cmd_d.addr    = access_tdr_q[AccessAddrLsb+:ApbAddrWidth];
-        cmd_d.wdata   = access_tdr_q[ApbDataWidth-1:0];
         cmd_pending_d = 1'b1;
         cmd_req_d     = !cmd_ack_s;
       end
@@ -192,14 +193,12 @@ module kl_tdr
         cmd_req_d     = 1'b0;
         cmd_pending_d = 1'b0;
         result_d      = ResultDropped;
-        rdata_d       = '0;
       end
     end
   end
 
   // Run the seed
   always_comb begin
-    seed_d         = seed_q;
     seed_req_d     = seed_req_q;
     seed_pending_d = seed_pending_q;
     seed_dropped_d = seed_dropped_q;
@@ -231,7 +230,6 @@ module kl_tdr
       if (closed) begin
         seed_dropped_d = 1'b1;
       end else if (!seed_pending_q) begin
-        seed_d         = seed_tdr_q;
         seed_pending_d = 1'b1;
         seed_req_d     = !seed_ack_s;
       end
@@ -287,44 +285,47 @@ module kl_tdr
   // Capture, shift and hold the TDRs
   assign level_shown = level_d + FifoLevelWidth'(seed_pending_d);
 
+  // Only a finished command shows its read data. Errors and writes
+  // return 0 from the core, so rdata_q needs no clear and no reset.
   always_comb begin
-    access_tdr_d = access_tdr_q;
-    if (tap_sel_access_i) begin
-      if (tap_capture_dr_i) begin
-        access_tdr_d = '0;
-        access_tdr_d[ApbDataWidth-1:0] = rdata_d;
-        access_tdr_d[AccessPendingBit] = cmd_pending_d;
-        access_tdr_d[AccessResultLsb+:2] = result_d;
-        access_tdr_d[AccessOverrunBit] = overrun_d;
-        access_tdr_d[AccessCountMsb:AccessCountLsb] = cmd_count_d;
-      end else if (tap_shift_dr_i) begin
-        access_tdr_d = {tdi_i, access_tdr_q[TdrWidth-1:1]};
-      end
-    end
+    access_capture = '0;
+    if (result_d == ResultDone) access_capture[ApbDataWidth-1:0] = rdata_d;
+    access_capture[AccessPendingBit] = cmd_pending_d;
+    access_capture[AccessResultLsb+:2] = result_d;
+    access_capture[AccessOverrunBit] = overrun_d;
+    access_capture[AccessCountMsb:AccessCountLsb] = cmd_count_d;
 
-    seed_tdr_d = seed_tdr_q;
-    if (tap_sel_seed_i) begin
-      if (tap_capture_dr_i) begin
-        seed_tdr_d = '0;
-        seed_tdr_d[SeedPendingBit] = seed_pending_d;
-        seed_tdr_d[SeedDroppedBit] = seed_dropped_d;
-        seed_tdr_d[SeedOverrunBit] = overrun_d;
-        seed_tdr_d[SeedLevelMsb:SeedLevelLsb] = level_shown;
-        seed_tdr_d[SeedCountMsb:SeedCountLsb] = seed_count_d;
-      end else if (tap_shift_dr_i) begin
-        seed_tdr_d = {tdi_i, seed_tdr_q[TdrWidth-1:1]};
-      end
+    seed_capture = '0;
+    seed_capture[SeedPendingBit] = seed_pending_d;
+    seed_capture[SeedDroppedBit] = seed_dropped_d;
+    seed_capture[SeedOverrunBit] = overrun_d;
+    seed_capture[SeedLevelMsb:SeedLevelLsb] = level_shown;
+    seed_capture[SeedCountMsb:SeedCountLsb] = seed_count_d;
+  end
+
+  // Clock the shift register only when it captures or shifts
+  assign tdr_active = (tap_sel_access_i || tap_sel_seed_i) && (tap_capture_dr_i || tap_shift_dr_i);
+
+  always_comb begin
+    if (tap_capture_dr_i) begin
+      tdr_d = tap_sel_seed_i ? seed_capture : access_capture;
+    end else begin
+      tdr_d = {tdi_i, tdr_q[TdrWidth-1:1]};
     end
   end
 
+  kl_clock_gate u_tdr_gate (
+      .clk_i    (tck_i),
+      .en_i     (tdr_active),
+      .test_en_i(1'b0),
+      .clk_o    (tdr_clk)
+  );
+
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
-      access_tdr_q   <= '0;
-      seed_tdr_q     <= '0;
       cmd_req_q      <= 1'b0;
       cmd_pending_q  <= 1'b0;
       result_q       <= ResultNone;
-      rdata_q        <= '0;
       cmd_count_q    <= '0;
       cmd_epoch_q    <= '0;
       cmd_known_q    <= 1'b0;
@@ -345,12 +346,9 @@ module kl_tdr
       tck_notice_q   <= 1'b1;
       core_echo_q    <= 1'b0;
     end else begin
-      access_tdr_q   <= access_tdr_d;
-      seed_tdr_q     <= seed_tdr_d;
       cmd_req_q      <= cmd_req_d;
       cmd_pending_q  <= cmd_pending_d;
       result_q       <= result_d;
-      rdata_q        <= rdata_d;
       cmd_count_q    <= cmd_count_d;
       cmd_epoch_q    <= cmd_epoch_d;
       cmd_known_q    <= cmd_known_d;
@@ -373,15 +371,46 @@ module kl_tdr
     end
   end
 
-  // Hold the bundled data
-  // These registers change only while their request is low and the
-  // acknowledge has fallen, so they need no reset.
-  always_ff @(posedge tck_i) begin
-    cmd_q  <= cmd_d;
-    seed_q <= seed_d;
+  // Hold the shift register and the read data
+  // The shift register is loaded at Capture-DR before every scan, so it
+  // needs no reset.
+  always_ff @(posedge tdr_clk) begin
+    tdr_q <= tdr_d;
   end
 
-  assign tdo_o = tap_sel_seed_i ? seed_tdr_q[0] : access_tdr_q[0];
+  always_ff @(posedge tck_i) begin
+    rdata_q <= rdata_d;
+  end
+
+  // Hold the bundled data
+  // These registers load only while their request is low and the
+  // acknowledge has fallen, so they need no reset. They sit on gated clocks
+  // instead of enable multiplexers.
+  kl_clock_gate u_cmd_gate (
+      .clk_i    (tck_i),
+      .en_i     (cmd_load),
+      .test_en_i(1'b0),
+      .clk_o    (cmd_clk)
+  );
+
+  kl_clock_gate u_seed_gate (
+      .clk_i    (tck_i),
+      .en_i     (seed_load),
+      .test_en_i(1'b0),
+      .clk_o    (seed_clk)
+  );
+
+  always_ff @(posedge cmd_clk) begin
+    cmd_q.write <= tdr_q[AccessWriteBit];
+    cmd_q.addr  <= tdr_q[AccessAddrLsb+:ApbAddrWidth];
+    cmd_q.wdata <= tdr_q[ApbDataWidth-1:0];
+  end
+
+  always_ff @(posedge seed_clk) begin
+    seed_q <= tdr_q;
+  end
+
+  assign tdo_o = tdr_q[0];
   assign cmd_req_o = cmd_req_q;
   assign cmd_o = cmd_q;
   assign seed_req_o = seed_req_q;
