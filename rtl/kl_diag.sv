@@ -28,6 +28,7 @@ module kl_diag
   localparam int unsigned HalfWidth = GoldenRamDataWidth / 2;
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned HalfBytes = HalfWidth / ByteWidth;
+  localparam int unsigned WordBytes = GoldenRamDataWidth / ByteWidth;
 
   typedef enum logic [1:0] {
     TblIdle = 2'd0,
@@ -49,7 +50,7 @@ module kl_diag
   logic       [         IntvWidth-1:0] stage_intv_q;
   logic       [         IntvWidth-1:0] stage_intv_d;
   logic       [          SigWidth-1:0] last_sig_q;
-  logic       [          SigWidth-1:0] last_sig_d;
+  logic                                last_sig_clk;
   logic                                mismatch;
   logic                                dump_write;
 
@@ -60,7 +61,6 @@ module kl_diag
   logic       [GoldenRamAddrWidth-1:0] fetch_word_d;
   logic                                land_q;
   logic                                land_d;
-  logic       [          SigWidth-1:0] golden_q;
   logic                                ready_q;
   logic                                ready_d;
 
@@ -81,8 +81,11 @@ module kl_diag
   // Table window
   tbl_state_e                          tbl_state_q;
   tbl_state_e                          tbl_state_d;
-  logic       [         HalfWidth-1:0] tbl_rdata_q;
-  logic       [         HalfWidth-1:0] tbl_rdata_d;
+  logic       [                   1:0] half_hot_q;
+  logic       [         WordBytes-1:0] byte_new_d;
+  logic       [         WordBytes-1:0] byte_new_q;
+  logic       [         WordBytes-1:0] byte_old_d;
+  logic       [         WordBytes-1:0] byte_old_q;
   logic                                tbl_start;
   logic                                tbl_req;
   logic                                tbl_write;
@@ -98,13 +101,15 @@ module kl_diag
   logic       [GoldenRamAddrWidth-1:0] ram_addr;
   logic       [GoldenRamDataWidth-1:0] ram_wdata;
   logic       [GoldenRamDataWidth-1:0] ram_rdata;
-  logic       [GoldenRamDataWidth-1:0] merge_word;
 
   assign compare = (cfg_i.diag_mode == DiagCompare);
   assign accept = sig_i.valid && run_q && !abort_i;
 
   // Compare one cycle after the signature arrives
-  assign mismatch = stage_q && compare && (last_sig_q != golden_q);
+  // The macro output still holds the prefetched golden value, because the
+  // next prefetch is issued in this cycle and the tables are not accessed
+  // through the window during a run. No golden register is needed.
+  assign mismatch = stage_q && compare && (last_sig_q != ram_rdata);
   assign dump_write = stage_q && !compare;
 
   // Track the run
@@ -113,7 +118,6 @@ module kl_diag
     stage_d = accept;
     stage_last_d = stage_last_q;
     stage_intv_d = stage_intv_q;
-    last_sig_d = last_sig_q;
     fetch_d = 1'b0;
     fetch_word_d = fetch_word_q;
     land_d = fetch_q && !abort_i;
@@ -129,7 +133,6 @@ module kl_diag
     if (accept) begin
       stage_last_d = sig_i.run_last;
       stage_intv_d = sig_i.interval;
-      last_sig_d   = sig_i.signature;
       if (compare) begin
         fetch_d = 1'b1;
         fetch_word_d = GoldenRamAddrWidth'(sig_i.interval) + 1'b1;
@@ -186,7 +189,6 @@ module kl_diag
       stage_q <= 1'b0;
       stage_last_q <= 1'b0;
       stage_intv_q <= '0;
-      last_sig_q <= '0;
       fetch_q <= 1'b0;
       fetch_word_q <= '0;
       land_q <= 1'b0;
@@ -202,7 +204,6 @@ module kl_diag
       stage_q <= stage_d;
       stage_last_q <= stage_last_d;
       stage_intv_q <= stage_intv_d;
-      last_sig_q <= last_sig_d;
       fetch_q <= fetch_d;
       fetch_word_q <= fetch_word_d;
       land_q <= land_d;
@@ -216,10 +217,21 @@ module kl_diag
     end
   end
 
-  // Latch the golden value
-  always_ff @(posedge clk_i) begin
-    if (land_q) begin
-      golden_q <= ram_rdata;
+  // Hold the last signature on a gated clock
+  // It is loaded only with an accepted signature, so a clock gate replaces 64
+  // enable multiplexers.
+  kl_clock_gate u_last_sig_gate (
+      .clk_i    (clk_i),
+      .en_i     (accept),
+      .test_en_i(1'b0),
+      .clk_o    (last_sig_clk)
+  );
+
+  always_ff @(posedge last_sig_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_sig_q <= '0;
+    end else begin
+      last_sig_q <= sig_i.signature;
     end
   end
 
@@ -240,7 +252,6 @@ module kl_diag
 
   always_comb begin
     tbl_state_d = tbl_state_q;
-    tbl_rdata_d = tbl_rdata_q;
     tbl_req = 1'b0;
     tbl_write = 1'b0;
 
@@ -256,8 +267,6 @@ module kl_diag
         if (tbl_req_i.write) begin
           tbl_req   = 1'b1;
           tbl_write = 1'b1;
-        end else begin
-          tbl_rdata_d = ram_rdata[tbl_half*HalfWidth+:HalfWidth];
         end
         tbl_state_d = TblAck;
       end
@@ -275,26 +284,41 @@ module kl_diag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tbl_state_q <= TblIdle;
-      tbl_rdata_q <= '0;
     end else begin
       tbl_state_q <= tbl_state_d;
-      tbl_rdata_q <= tbl_rdata_d;
     end
   end
 
-  assign tbl_rsp_o.ack   = (tbl_state_q == TblAck);
-  assign tbl_rsp_o.rdata = tbl_rdata_q;
+  // Decode the half and the written bytes one cycle early
+  // The request is held until the acknowledge, so the selects are registered
+  // on every edge. Registered one-hot selects leave one AND-OR cell per bit.
+  for (genvar k = 0; k < WordBytes; k++) begin : gen_select
+    assign byte_new_d[k] = tbl_start && (tbl_half == 1'(k / HalfBytes)) && tbl_strb[k%HalfBytes];
+    assign byte_old_d[k] = tbl_start && !byte_new_d[k];
+  end
 
-  // Merge the write half
+  always_ff @(posedge clk_i) begin
+    half_hot_q <= {tbl_half, !tbl_half};
+    byte_new_q <= byte_new_d;
+    byte_old_q <= byte_old_d;
+  end
+
+  // Answer a read straight from the macro output
+  // No access is made in the data cycle of a read, so the macro still holds
+  // the word in the acknowledge cycle and no holding register is needed.
+  assign tbl_rsp_o.ack = (tbl_state_q == TblAck);
+  assign tbl_rsp_o.rdata = ({HalfWidth{half_hot_q[1]}} & ram_rdata[GoldenRamDataWidth-1:HalfWidth])
+                         | ({HalfWidth{half_hot_q[0]}} & ram_rdata[HalfWidth-1:0]);
+
+  // Merge the write half or dump the signature
   // The merge works on the macro output of the read one cycle earlier and
-  // goes straight back into the write data.
-  always_comb begin
-    merge_word = ram_rdata;
-    for (int b = 0; b < HalfBytes; b++) begin
-      if (tbl_strb[b]) begin
-        merge_word[tbl_half*HalfWidth+b*ByteWidth+:ByteWidth] = tbl_wdata[b*ByteWidth+:ByteWidth];
-      end
-    end
+  // goes straight back into the write data. A dump never meets a table
+  // access, so the three sources have one-hot selects.
+  for (genvar k = 0; k < WordBytes; k++) begin : gen_merge
+    assign ram_wdata[k*ByteWidth+:ByteWidth] =
+        ({ByteWidth{byte_new_q[k]}} & tbl_wdata[(k%HalfBytes)*ByteWidth+:ByteWidth])
+        | ({ByteWidth{byte_old_q[k]}} & ram_rdata[k*ByteWidth+:ByteWidth])
+        | ({ByteWidth{dump_write}} & last_sig_q[k*ByteWidth+:ByteWidth]);
   end
 
   // Share the macro port
@@ -303,11 +327,9 @@ module kl_diag
   assign ram_write = dump_write || tbl_write;
 
   always_comb begin
-    ram_addr  = tbl_word;
-    ram_wdata = merge_word;
+    ram_addr = tbl_word;
     if (dump_write) begin
-      ram_addr  = GoldenRamAddrWidth'(stage_intv_q);
-      ram_wdata = last_sig_q;
+      ram_addr = GoldenRamAddrWidth'(stage_intv_q);
     end else if (fetch_q) begin
       ram_addr = fetch_word_q;
     end
@@ -337,6 +359,17 @@ module kl_diag
   `KL_ASSERT(TblAckWithReq_A, tbl_rsp_o.ack |-> tbl_req_i.req, clk_i, rst_ni)
   `KL_ASSERT(TblAckPulse_A, tbl_rsp_o.ack |=> !tbl_rsp_o.ack, clk_i, rst_ni)
   `KL_ASSERT(PortShared_A, !(run_req && (tbl_state_q == TblData)), clk_i, rst_ni)
+
+  // The golden value stays on the macro output until it is compared
+  `KL_ASSERT(NoTableInRun_A, tbl_start |-> !run_q, clk_i, rst_ni)
+  `KL_ASSERT(GoldenKnown_A, stage_q && compare |-> !$isunknown(ram_rdata), clk_i, rst_ni)
+
+  // Early decodes and the read word held for the acknowledge
+  `KL_ASSERT(ByteSelectInData_A, (byte_new_q | byte_old_q) != '0 |-> tbl_state_q == TblData, clk_i,
+             rst_ni)
+  `KL_ASSERT(TblReadHeld_A, (tbl_state_q == TblData) && !tbl_req_i.write |-> !ram_req, clk_i,
+             rst_ni)
+  `KL_ASSERT(TblHalfTracks_A, tbl_rsp_o.ack |-> half_hot_q == {tbl_half, !tbl_half}, clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -33,6 +33,7 @@ module kl_prpg
   localparam int unsigned HalfWidth = 32;
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned HalfBytes = HalfWidth / ByteWidth;
+  localparam int unsigned WordBytes = PrpgWidth / ByteWidth;
   localparam int unsigned TableAddrBits = $clog2(2 * TableSeeds);
   localparam int unsigned TableIndexWidth = $clog2(TableSeeds);
   localparam int unsigned FifoPtrWidth = $clog2(FifoSeeds);
@@ -47,9 +48,13 @@ module kl_prpg
   logic [       NumChains-1:0] scan_in_q;
   logic [       NumChains-1:0] scan_in_d;
   logic                        reseed_load;
+  logic                        prpg_reseed;
+  logic                        prpg_shift;
+  logic                        prpg_hold;
 
   // Shadow seed and prefetch
   logic [       PrpgWidth-1:0] shadow_q;
+  logic                        shadow_clk;
   logic                        shadow_full_q;
   logic                        run_active_q;
   logic [        PatWidth-1:0] seed_index_q;
@@ -60,9 +65,9 @@ module kl_prpg
   logic                        from_fifo;
 
   // TAP seed FIFO
-  logic [    FifoPtrWidth-1:0] fifo_read_ptr_q;
-  logic [    FifoPtrWidth-1:0] fifo_write_ptr_q;
-  logic [  FifoLevelWidth-1:0] fifo_level_q;
+  logic [  FifoLevelWidth-1:0] fifo_read_ptr_q;
+  logic [  FifoLevelWidth-1:0] fifo_write_ptr_q;
+  logic [  FifoLevelWidth-1:0] fifo_level;
   logic                        fifo_flush;
   logic                        fifo_pop;
   logic                        fifo_full;
@@ -76,12 +81,14 @@ module kl_prpg
   logic                        tbl_go;
   logic                        tbl_data_q;
   logic                        tbl_ack_q;
-  logic [       HalfWidth-1:0] tbl_rdata_q;
   logic                        tbl_half;
   logic [ TableIndexWidth-1:0] tbl_index;
-  logic [       HalfWidth-1:0] tbl_half_old;
-  logic [       HalfWidth-1:0] tbl_half_new;
-  logic [       PrpgWidth-1:0] tbl_merged;
+  logic [       HalfWidth-1:0] tbl_rdata;
+  logic [                 1:0] half_hot_q;
+  logic [       WordBytes-1:0] byte_new_d;
+  logic [       WordBytes-1:0] byte_new_q;
+  logic [       WordBytes-1:0] byte_old_d;
+  logic [       WordBytes-1:0] byte_old_q;
 
   // Seed macro port
   logic                        ram_req;
@@ -92,32 +99,36 @@ module kl_prpg
 
   // Step or reseed the PRPG
   assign reseed_load = event_i.valid & event_i.reseed;
-  assign prpg_step   = {^(prpg_q & kl_tables_pkg::PrpgFeedback), prpg_q[PrpgWidth-1:1]};
+  assign prpg_step = {^(prpg_q & kl_tables_pkg::PrpgFeedback), prpg_q[PrpgWidth-1:1]};
 
-  always_comb begin
-    prpg_d = prpg_q;
-    if (reseed_load) begin
-      prpg_d = shadow_q;
-    end else if (shift_i) begin
-      prpg_d = prpg_step;
-    end
-  end
+  // A reseed never comes with a shift, so the three sources are picked by
+  // one-hot selects in a single AND-OR level. The selects are all low in
+  // reset, which clears the state on the first edge in reset.
+  assign prpg_reseed = rst_ni && reseed_load;
+  assign prpg_shift = rst_ni && shift_i;
+  assign prpg_hold = rst_ni && !(reseed_load || shift_i);
+  assign prpg_d = ({PrpgWidth{prpg_reseed}} & shadow_q) | ({PrpgWidth{prpg_shift}} & prpg_step)
+                | ({PrpgWidth{prpg_hold}} & prpg_q);
 
   // Phase-shift the next state
   for (genvar c = 0; c < NumChains; c++) begin : gen_phase
-    assign scan_in_d[c] = prpg_d[kl_tables_pkg::phase_tap(c, 0)]
-                        ^ prpg_d[kl_tables_pkg::phase_tap(c, 1)]
-                        ^ prpg_d[kl_tables_pkg::phase_tap(c, 2)];
+    localparam logic [5:0] Tap0 = kl_tables_pkg::phase_tap(c, 0);
+    localparam logic [5:0] Tap1 = kl_tables_pkg::phase_tap(c, 1);
+    localparam logic [5:0] Tap2 = kl_tables_pkg::phase_tap(c, 2);
+    assign scan_in_d[c] = prpg_d[Tap0] ^ prpg_d[Tap1] ^ prpg_d[Tap2];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prpg_q    <= '0;
-      scan_in_q <= '0;
-    end else begin
-      prpg_q    <= prpg_d;
-      scan_in_q <= scan_in_d;
-    end
+  // Clear the state synchronously
+  // The state is seen only through scan_in_o, which is defined from the first
+  // edge in reset, so the clear in the selects replaces 64 asynchronous
+  // flops and their output inverters.
+  always_ff @(posedge clk_i) begin
+    prpg_q <= prpg_d;
+  end
+
+  // Follow the PRPG without a reset of its own
+  always_ff @(posedge clk_i) begin
+    scan_in_q <= scan_in_d;
   end
 
   assign scan_in_o = scan_in_q;
@@ -125,11 +136,11 @@ module kl_prpg
   // Decide whether the next seed can be fetched
   assign from_fifo = cfg_i.seed_source == SeedTap;
   assign seeds_left = seed_index_q < cfg_i.seed_count;
-  assign seed_available = !from_fifo || (fifo_level_q != '0);
+  assign seed_available = !from_fifo || (fifo_level != '0);
   assign seed_ready_o = shadow_full_q || (!seeds_left && !fetch_pending_q);
 
   // Grant the macro port: prefetch, table, push
-  assign fifo_full = fifo_level_q == FifoFull;
+  assign fifo_full = fifo_level == FifoFull;
   assign push_wanted = seed_push_i && !push_ack_q;
   assign fetch_go    = run_active_q && !shadow_full_q && !fetch_pending_q && seeds_left
                        && seed_available && !tbl_data_q;
@@ -139,19 +150,42 @@ module kl_prpg
   assign fifo_pop = fetch_go && from_fifo;
   assign fifo_flush = abort_i || run_end_i;
 
-  // Merge the table write into the word just read
+  // Split the table address
   assign tbl_half = tbl_req_i.addr[0];
   assign tbl_index = tbl_req_i.addr[TableAddrBits-1:1];
 
-  always_comb begin
-    tbl_half_old = tbl_half ? ram_rdata[PrpgWidth-1:HalfWidth] : ram_rdata[HalfWidth-1:0];
-    for (int b = 0; b < HalfBytes; b++) begin
-      tbl_half_new[b*ByteWidth+:ByteWidth] = tbl_req_i.strb[b]
-                                             ? tbl_req_i.wdata[b*ByteWidth+:ByteWidth]
-                                             : tbl_half_old[b*ByteWidth+:ByteWidth];
-    end
-    tbl_merged = tbl_half ? {tbl_half_new, ram_rdata[HalfWidth-1:0]}
-                          : {ram_rdata[PrpgWidth-1:HalfWidth], tbl_half_new};
+  // Answer a read straight from the macro output
+  // No access is made in the data cycle of a read, so the macro still holds
+  // the word in the acknowledge cycle and no holding register is needed.
+  // The half is registered as two one-hot selects on every edge, which the
+  // held request keeps valid through the acknowledge.
+  always_ff @(posedge clk_i) begin
+    half_hot_q <= {tbl_half, !tbl_half};
+  end
+
+  assign tbl_rdata = ({HalfWidth{half_hot_q[1]}} & ram_rdata[PrpgWidth-1:HalfWidth])
+                   | ({HalfWidth{half_hot_q[0]}} & ram_rdata[HalfWidth-1:0]);
+
+  // Decode the byte selects in the grant cycle
+  // The request is held until the acknowledge, so the selects of the data
+  // cycle can be registered one cycle early. Registered one-hot selects leave
+  // a single AND-OR cell per write data bit.
+  for (genvar k = 0; k < WordBytes; k++) begin : gen_select
+    assign byte_new_d[k] = tbl_go && (tbl_half == 1'(k / HalfBytes)) && tbl_req_i.strb[k%HalfBytes];
+    assign byte_old_d[k] = tbl_go && !byte_new_d[k];
+  end
+
+  always_ff @(posedge clk_i) begin
+    byte_new_q <= byte_new_d;
+    byte_old_q <= byte_old_d;
+  end
+
+  // Merge the table write into the word just read
+  for (genvar k = 0; k < WordBytes; k++) begin : gen_merge
+    assign ram_wdata[k*ByteWidth+:ByteWidth] =
+        ({ByteWidth{byte_new_q[k]}} & tbl_req_i.wdata[(k%HalfBytes)*ByteWidth+:ByteWidth])
+        | ({ByteWidth{byte_old_q[k]}} & ram_rdata[k*ByteWidth+:ByteWidth])
+        | ({ByteWidth{!tbl_data_q}} & seed_push_data_i[k*ByteWidth+:ByteWidth]);
   end
 
   // Drive the macro port
@@ -159,15 +193,13 @@ module kl_prpg
     ram_req   = 1'b0;
     ram_write = 1'b0;
     ram_addr  = '0;
-    ram_wdata = seed_push_data_i;
     if (tbl_data_q) begin
       ram_req   = tbl_req_i.write;
       ram_write = tbl_req_i.write;
       ram_addr  = SeedRamAddrWidth'(tbl_index);
-      ram_wdata = tbl_merged;
     end else if (fetch_go) begin
       ram_req = 1'b1;
-      ram_addr = from_fifo ? (FifoBase + SeedRamAddrWidth'(fifo_read_ptr_q))
+      ram_addr = from_fifo ? (FifoBase + SeedRamAddrWidth'(fifo_read_ptr_q[FifoPtrWidth-1:0]))
                            : SeedRamAddrWidth'(seed_index_q[TableIndexWidth-1:0]);
     end else if (tbl_go) begin
       ram_req  = 1'b1;
@@ -175,7 +207,7 @@ module kl_prpg
     end else if (push_go) begin
       ram_req   = 1'b1;
       ram_write = 1'b1;
-      ram_addr  = FifoBase + SeedRamAddrWidth'(fifo_write_ptr_q);
+      ram_addr  = FifoBase + SeedRamAddrWidth'(fifo_write_ptr_q[FifoPtrWidth-1:0]);
     end
   end
 
@@ -221,33 +253,39 @@ module kl_prpg
   end
 
   // Catch the prefetched seed
-  always_ff @(posedge clk_i) begin
-    if (fetch_pending_q) begin
-      shadow_q <= ram_rdata;
-    end
+  // The shadow sits on its own gated clock instead of 64 enable multiplexers.
+  kl_clock_gate u_shadow_gate (
+      .clk_i    (clk_i),
+      .en_i     (fetch_pending_q),
+      .test_en_i(1'b0),
+      .clk_o    (shadow_clk)
+  );
+
+  always_ff @(posedge shadow_clk) begin
+    shadow_q <= ram_rdata;
   end
 
   // Move the FIFO pointers
+  // Each pointer carries one bit above the macro address, so their
+  // difference is the level and no level counter is kept.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fifo_read_ptr_q  <= '0;
       fifo_write_ptr_q <= '0;
-      fifo_level_q     <= '0;
     end else if (fifo_flush) begin
       fifo_read_ptr_q  <= '0;
       fifo_write_ptr_q <= '0;
-      fifo_level_q     <= '0;
     end else begin
       if (fifo_pop) begin
         fifo_read_ptr_q <= fifo_read_ptr_q + 1'b1;
-        fifo_level_q    <= fifo_level_q - 1'b1;
       end
       if (push_go) begin
         fifo_write_ptr_q <= fifo_write_ptr_q + 1'b1;
-        fifo_level_q     <= fifo_level_q + 1'b1;
       end
     end
   end
+
+  assign fifo_level = fifo_write_ptr_q - fifo_read_ptr_q;
 
   // Answer pushes and table accesses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,28 +294,28 @@ module kl_prpg
       push_drop_q <= 1'b0;
       tbl_data_q  <= 1'b0;
       tbl_ack_q   <= 1'b0;
-      tbl_rdata_q <= '0;
     end else begin
       push_ack_q  <= push_go || push_drop;
       push_drop_q <= push_drop;
       tbl_data_q  <= tbl_go;
       tbl_ack_q   <= tbl_data_q;
-      tbl_rdata_q <= (tbl_data_q && !tbl_req_i.write) ? tbl_half_old : '0;
     end
   end
 
+
   assign seed_push_ack_o  = push_ack_q;
   assign seed_push_drop_o = push_drop_q;
-  assign fifo_level_o     = fifo_level_q;
+  assign fifo_level_o     = fifo_level;
   assign tbl_rsp_o.ack    = tbl_ack_q;
-  assign tbl_rsp_o.rdata  = tbl_rdata_q;
+  assign tbl_rsp_o.rdata  = tbl_rdata;
 
   // The assertions are disabled by the reset that also clears the flops.
   /* verilator lint_off SYNCASYNCNET */
 
   // Check the FIFO, handshakes and reseeds
-  `KL_ASSERT(FifoLevelInRange_A, fifo_level_q <= FifoFull, clk_i, rst_ni)
-  `KL_ASSERT(FifoNoUnderflow_A, fifo_pop |-> fifo_level_q != '0, clk_i, rst_ni)
+  `KL_ASSERT(FifoLevelInRange_A, fifo_level <= FifoFull, clk_i, rst_ni)
+  `KL_ASSERT(FifoNoUnderflow_A, fifo_pop |-> fifo_level != '0, clk_i, rst_ni)
+  `KL_ASSERT(FifoPopOrPush_A, !(fifo_pop && push_go), clk_i, rst_ni)
   `KL_ASSERT(FifoNoOverflow_A, push_go |-> !fifo_full, clk_i, rst_ni)
   `KL_ASSERT(PushAckWithRequest_A, seed_push_ack_o |-> seed_push_i, clk_i, rst_ni)
   `KL_ASSERT(PushAckIsPulse_A, seed_push_ack_o |=> !seed_push_ack_o, clk_i, rst_ni)
@@ -289,6 +327,20 @@ module kl_prpg
   `KL_ASSERT(ReseedFromFullShadow_A, reseed_load |-> shadow_full_q, clk_i, rst_ni)
   `KL_ASSERT(ReseedWithoutShift_A, reseed_load |-> !shift_i, clk_i, rst_ni)
   `KL_ASSERT(ReseedInRun_A, reseed_load |-> run_active_q, clk_i, rst_ni)
+
+  // Select bytes only in the data cycle, so a push is written unchanged
+  `KL_ASSERT(ByteSelectInData_A, (byte_new_q | byte_old_q) != '0 |-> tbl_data_q, clk_i, rst_ni)
+  `KL_ASSERT(ByteSelectOneHot_A, tbl_data_q |-> (byte_new_q ^ byte_old_q) == '1, clk_i, rst_ni)
+
+  // Keep the read word on the macro output until the acknowledge
+  `KL_ASSERT(TblReadHeld_A, tbl_data_q && !tbl_req_i.write |-> !ram_req, clk_i, rst_ni)
+  `KL_ASSERT(TblHalfTracks_A, tbl_rsp_o.ack |-> half_hot_q == {tbl_half, !tbl_half}, clk_i, rst_ni)
+
+  // Check the registers without a reset
+  `KL_ASSERT(ScanInKnown_A, !$isunknown(scan_in_q), clk_i, rst_ni)
+  `KL_ASSERT(StateKnown_A, !$isunknown(prpg_q), clk_i, rst_ni)
+  `KL_ASSERT(TblReadDataKnown_A,
+             tbl_rsp_o.ack && !tbl_req_i.write |-> !$isunknown(tbl_rsp_o.rdata), clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -18,10 +18,14 @@ module kl_sig
   logic    [ SigWidth-1:0][NumChains-1:0] comp_terms;
   logic    [ SigWidth-1:0]                comp_d;
   logic    [ SigWidth-1:0]                comp_q;
-  // The pattern boundary flag is not needed for the signature.
+  // The valid flag has its own register and the pattern boundary flag is not
+  // needed for the signature.
   /* verilator lint_off UNUSEDSIGNAL */
   kl_tag_t                                tag_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   tag_valid_q;
+  logic                                   glfsr_load;
+  logic                                   glfsr_clk;
   logic    [ SigWidth-1:0]                symbols_in;
   logic    [ SigWidth-1:0]                glfsr_base;
   logic    [ SigWidth-1:0]                glfsr_next;
@@ -48,14 +52,20 @@ module kl_sig
     assign comp_d[o] = ^comp_terms[o];
   end
 
+  // Register the compacted vector and its tag
+  // Only the valid flag is reset. The data is absorbed only with a valid tag,
+  // so it is written before it is used.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comp_q <= '0;
-      tag_q  <= '0;
+      tag_valid_q <= 1'b0;
     end else begin
-      comp_q <= comp_d;
-      tag_q  <= tag_i;
+      tag_valid_q <= tag_i.valid;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    comp_q <= comp_d;
+    tag_q  <= tag_i;
   end
 
   // Add symbol u_j into r_(3-j)
@@ -73,31 +83,49 @@ module kl_sig
     assign glfsr_next[i] = ^(glfsr_base & kl_tables_pkg::glfsr_row(i)) ^ symbols_in[i];
   end
 
-  assign absorb = tag_q.valid;
+  assign absorb = tag_valid_q;
+  assign glfsr_load = absorb && !start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      glfsr_q   <= '0;
       restart_q <= 1'b1;
     end else if (start_i) begin
       restart_q <= 1'b1;
     end else if (absorb) begin
-      glfsr_q   <= glfsr_next;
       restart_q <= tag_q.intv_last;
+    end
+  end
+
+  // Clock the GLFSR only when it absorbs
+  // The register sits on its own gated clock instead of 64 enable multiplexers.
+  kl_clock_gate u_glfsr_gate (
+      .clk_i    (clk_i),
+      .en_i     (glfsr_load),
+      .test_en_i(1'b0),
+      .clk_o    (glfsr_clk)
+  );
+
+  always_ff @(posedge glfsr_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      glfsr_q <= '0;
+    end else begin
+      glfsr_q <= glfsr_next;
     end
   end
 
   // Hand the interval signature over
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sig_valid_q    <= 1'b0;
-      sig_run_last_q <= 1'b0;
-      sig_interval_q <= '0;
+      sig_valid_q <= 1'b0;
     end else begin
-      sig_valid_q    <= absorb && tag_q.intv_last;
-      sig_run_last_q <= tag_q.run_last;
-      sig_interval_q <= tag_q.interval;
+      sig_valid_q <= absorb && tag_q.intv_last;
     end
+  end
+
+  // Run end and interval count only matter with the valid flag
+  always_ff @(posedge clk_i) begin
+    sig_run_last_q <= tag_q.run_last;
+    sig_interval_q <= tag_q.interval;
   end
 
   assign sig_o.valid     = sig_valid_q;
@@ -111,10 +139,11 @@ module kl_sig
   // Check tags and state
   `KL_ASSERT(GlfsrKnown_A, !$isunknown(glfsr_q), clk_i, rst_ni)
   `KL_ASSERT(AbsorbKnown_A, absorb |-> !$isunknown(comp_q), clk_i, rst_ni)
-  `KL_ASSERT(SigWithValidTag_A, sig_o.valid |-> $past(tag_q.valid), clk_i, rst_ni)
-  `KL_ASSERT(IntvLastIsValid_A, tag_q.intv_last |-> tag_q.valid, clk_i, rst_ni)
+  `KL_ASSERT(SigWithValidTag_A, sig_o.valid |-> $past(tag_valid_q), clk_i, rst_ni)
+  `KL_ASSERT(IntvLastIsValid_A, tag_q.intv_last |-> tag_valid_q, clk_i, rst_ni)
   `KL_ASSERT(RunLastEndsInterval_A, tag_q.run_last |-> tag_q.intv_last, clk_i, rst_ni)
-  `KL_ASSERT(NoStartWhileAbsorbing_A, start_i |-> !tag_q.valid, clk_i, rst_ni)
+  `KL_ASSERT(NoStartWhileAbsorbing_A, start_i |-> !tag_valid_q, clk_i, rst_ni)
+  `KL_ASSERT(SigFieldsKnown_A, sig_o.valid |-> !$isunknown(sig_o), clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -35,6 +35,7 @@ module kl_xmask
   localparam int unsigned LaneIdxWidth = $clog2(Lanes);
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned LaneBytes = LaneWidth / ByteWidth;
+  localparam int unsigned MaskRamBytes = MaskRamDataWidth / ByteWidth;
   localparam int unsigned SetWidth = $clog2(MaskSets);
   localparam int unsigned UpperChains = NumChains - MaskRamDataWidth;
   localparam int unsigned DescIdxWidth = $clog2(MaskRanges) + 1;
@@ -64,7 +65,11 @@ module kl_xmask
 
   // Scan capture
   logic       [       NumChains-1:0] capture_q;
+  // The valid flag has its own register.
+  /* verilator lint_off UNUSEDSIGNAL */
   kl_tag_t                           tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              tag_valid_q;
 
   // Mask banks
   logic       [       NumChains-1:0] active_q;
@@ -88,9 +93,11 @@ module kl_xmask
   logic                              next_valid_q;
   logic                              next_valid_d;
   logic       [        PatWidth-1:0] next_first_q;
-  logic       [        PatWidth-1:0] next_first_d;
   logic       [        SetWidth-1:0] fill_set_q;
-  logic       [        SetWidth-1:0] fill_set_d;
+  logic                              prep_land;
+  logic                              desc_load;
+  logic                              desc_clk;
+  logic                              next_clk;
   logic                              swap;
   logic                              advance;
   logic                              eng_req;
@@ -99,8 +106,6 @@ module kl_xmask
   // Table window
   tbl_state_e                        tbl_state_q;
   tbl_state_e                        tbl_state_d;
-  logic       [       LaneWidth-1:0] tbl_rdata_q;
-  logic       [       LaneWidth-1:0] tbl_rdata_d;
   logic                              tbl_start;
   logic                              tbl_req;
   logic                              tbl_write;
@@ -116,7 +121,13 @@ module kl_xmask
   logic       [MaskRamDataWidth-1:0] ram_wdata;
   logic       [MaskRamDataWidth-1:0] ram_rdata;
   logic       [    LaneIdxWidth-1:0] lane_sel;
+  logic       [    LaneIdxWidth-1:0] lane_next;
+  logic       [           Lanes-1:0] lane_hot_q;
   logic       [       LaneWidth-1:0] rdata_lane;
+  logic       [    MaskRamBytes-1:0] byte_new_d;
+  logic       [    MaskRamBytes-1:0] byte_new_q;
+  logic       [    MaskRamBytes-1:0] byte_old_q;
+  logic       [       LaneWidth-1:0] wdata_stored_q;
   logic       [        PatWidth-1:0] lane_first;
   logic       [        SetWidth-1:0] lane_set;
 
@@ -125,19 +136,28 @@ module kl_xmask
     capture_q <= scan_out_i;
   end
 
+  // Only the tag's valid flag is reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q <= '0;
+      tag_valid_q <= 1'b0;
     end else begin
-      tag_q <= tag_i;
+      tag_valid_q <= tag_i.valid;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    tag_q <= tag_i;
+  end
+
   // Gate the unload
-  // AND with the inverted mask gives 0 for a masked chain even when the
-  // captured bit is X in a four-state simulator.
-  assign masked_o = capture_q & ~active_q;
-  assign tag_o = tag_q;
+  // The macro and both banks hold the mask inverted (1 = pass), so a plain
+  // AND gives 0 for a masked chain even when the captured bit is X in a
+  // four-state simulator. Only the table window sees 1 = blocked.
+  assign masked_o = capture_q & active_q;
+  always_comb begin
+    tag_o       = tag_q;
+    tag_o.valid = tag_valid_q;
+  end
 
   // Detect the range boundary
   assign swap = event_i.valid && event_i.unload_valid && next_valid_q &&
@@ -145,10 +165,28 @@ module kl_xmask
   assign advance = swap || (eng_state_q == EngAdvance);
 
   // Pick the descriptor lane
+  // The lane of the next cycle is decoded one cycle early into a one-hot
+  // register, which leaves an AND-OR per bit instead of an 8-way multiplexer.
+  // A table request is held until its acknowledge, so its lane is known early.
   assign lane_sel = (tbl_state_q != TblIdle) ? tbl_lane : desc_idx_q[LaneIdxWidth-1:0];
-  assign rdata_lane = ram_rdata[lane_sel*LaneWidth+:LaneWidth];
-  assign lane_first = rdata_lane[PatWidth-1:0];
-  assign lane_set = rdata_lane[DescSetLsb+:SetWidth];
+  assign lane_next = (tbl_state_d != TblIdle) ? tbl_lane : desc_idx_d[LaneIdxWidth-1:0];
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_hot_q[lane] <= (lane_next == LaneIdxWidth'(lane));
+    end
+  end
+
+  always_comb begin
+    rdata_lane = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      rdata_lane |= {LaneWidth{lane_hot_q[lane]}} & ram_rdata[lane*LaneWidth+:LaneWidth];
+    end
+  end
+
+  // Descriptors are stored inverted like the masks
+  assign lane_first = ~rdata_lane[PatWidth-1:0];
+  assign lane_set   = ~rdata_lane[DescSetLsb+:SetWidth];
 
   // Sequence the range engine
   always_comb begin
@@ -156,18 +194,13 @@ module kl_xmask
     ready_d = ready_q;
     prep_d = prep_q;
     desc_idx_d = desc_idx_q;
-    desc_d = desc_q;
     next_valid_d = next_valid_q;
-    next_first_d = next_first_q;
-    fill_set_d = fill_set_q;
     eng_req = 1'b0;
     eng_addr = '0;
 
     // Move the shadow up and start on the next range
     if (advance) begin
-      next_first_d = desc_q.first;
       next_valid_d = desc_q.reachable;
-      fill_set_d   = desc_q.set;
       if (desc_q.reachable) begin
         desc_idx_d = desc_idx_q + 1'b1;
         eng_req = 1'b1;
@@ -188,11 +221,7 @@ module kl_xmask
         eng_state_d = EngPrepLand;
       end
 
-      // Range 0 always starts at pattern 0
       EngPrepLand: begin
-        desc_d.reachable = 1'b1;
-        desc_d.set = lane_set;
-        desc_d.first = '0;
         eng_state_d = EngAdvance;
       end
 
@@ -200,9 +229,6 @@ module kl_xmask
       EngReadOdd: begin
         eng_req = 1'b1;
         eng_addr = MaskRamAddrWidth'({fill_set_q, 1'b1});
-        desc_d.first = lane_first;
-        desc_d.set = lane_set;
-        desc_d.reachable = (desc_idx_q < cfg_i.mask_ranges) && (lane_first > next_first_q);
         eng_state_d = EngReadEven;
       end
 
@@ -241,23 +267,53 @@ module kl_xmask
       ready_q <= 1'b0;
       prep_q <= 1'b0;
       desc_idx_q <= '0;
-      desc_q <= '0;
       next_valid_q <= 1'b0;
-      next_first_q <= '0;
-      fill_set_q <= '0;
     end else begin
       eng_state_q <= eng_state_d;
       ready_q <= ready_d;
       prep_q <= prep_d;
       desc_idx_q <= desc_idx_d;
-      desc_q <= desc_d;
       next_valid_q <= next_valid_d;
-      next_first_q <= next_first_d;
-      fill_set_q <= fill_set_d;
     end
   end
 
   assign ready_o = ready_q;
+
+  // Take the descriptor off the macro
+  // Range 0 always starts at pattern 0.
+  assign prep_land = (eng_state_q == EngPrepLand);
+  assign desc_load = prep_land || (eng_state_q == EngReadOdd);
+  assign desc_d.reachable = prep_land ||
+                            ((desc_idx_q < cfg_i.mask_ranges) && (lane_first > next_first_q));
+  assign desc_d.set = lane_set;
+  assign desc_d.first = prep_land ? '0 : lane_first;
+
+  // Hold the descriptor and the next range on gated clocks
+  // Both are loaded in single cycles, so clock gates replace 51 enable
+  // multiplexers. Neither needs a reset, because the engine loads the
+  // descriptor before its first advance and next_valid_q guards the range.
+  kl_clock_gate u_desc_gate (
+      .clk_i    (clk_i),
+      .en_i     (desc_load),
+      .test_en_i(1'b0),
+      .clk_o    (desc_clk)
+  );
+
+  always_ff @(posedge desc_clk) begin
+    desc_q <= desc_d;
+  end
+
+  kl_clock_gate u_next_gate (
+      .clk_i    (clk_i),
+      .en_i     (advance),
+      .test_en_i(1'b0),
+      .clk_o    (next_clk)
+  );
+
+  always_ff @(posedge next_clk) begin
+    next_first_q <= desc_q.first;
+    fill_set_q   <= desc_q.set;
+  end
 
   // Load the mask banks
   // Each bank sits on its own gated clock instead of 400 enable multiplexers.
@@ -299,7 +355,6 @@ module kl_xmask
 
   always_comb begin
     tbl_state_d = tbl_state_q;
-    tbl_rdata_d = tbl_rdata_q;
     tbl_req = 1'b0;
     tbl_write = 1'b0;
 
@@ -315,8 +370,6 @@ module kl_xmask
         if (tbl_req_i.write) begin
           tbl_req   = 1'b1;
           tbl_write = 1'b1;
-        end else begin
-          tbl_rdata_d = rdata_lane;
         end
         tbl_state_d = TblAck;
       end
@@ -334,29 +387,40 @@ module kl_xmask
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tbl_state_q <= TblIdle;
-      tbl_rdata_q <= '0;
     end else begin
       tbl_state_q <= tbl_state_d;
-      tbl_rdata_q <= tbl_rdata_d;
     end
   end
 
+  // Answer a read straight from the macro output
+  // No access is made in the data cycle of a read, so the macro still holds
+  // the word in the acknowledge cycle and no holding register is needed.
   assign tbl_rsp_o.ack   = (tbl_state_q == TblAck);
-  assign tbl_rsp_o.rdata = tbl_rdata_q;
+  assign tbl_rsp_o.rdata = ~rdata_lane;
+
+  // Decode the written bytes one cycle early
+  // The request is held until the acknowledge, so the byte selects and the
+  // inverted write data are registered on every edge and hold the request's
+  // value in the data cycle. Both select senses come from flops, which leaves
+  // one AND-OR cell per bit.
+  for (genvar k = 0; k < MaskRamBytes; k++) begin : gen_select
+    assign byte_new_d[k] = (tbl_lane == LaneIdxWidth'(k / LaneBytes)) && tbl_strb[k%LaneBytes];
+  end
+
+  always_ff @(posedge clk_i) begin
+    byte_new_q     <= byte_new_d;
+    byte_old_q     <= ~byte_new_d;
+    wdata_stored_q <= ~tbl_wdata;
+  end
 
   // Merge the write lane
   // The merge works on the macro output of the read one cycle earlier and
   // goes straight back into the write data, which saves a 256-bit holding
   // register.
-  always_comb begin
-    ram_wdata = ram_rdata;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int b = 0; b < LaneBytes; b++) begin
-        if ((tbl_lane == LaneIdxWidth'(lane)) && tbl_strb[b]) begin
-          ram_wdata[lane*LaneWidth+b*ByteWidth+:ByteWidth] = tbl_wdata[b*ByteWidth+:ByteWidth];
-        end
-      end
-    end
+  for (genvar k = 0; k < MaskRamBytes; k++) begin : gen_merge
+    assign ram_wdata[k*ByteWidth+:ByteWidth] =
+        ({ByteWidth{byte_new_q[k]}} & wdata_stored_q[(k%LaneBytes)*ByteWidth+:ByteWidth])
+        | ({ByteWidth{byte_old_q[k]}} & ram_rdata[k*ByteWidth+:ByteWidth]);
   end
 
   // Share the macro port
@@ -380,12 +444,21 @@ module kl_xmask
   /* verilator lint_off SYNCASYNCNET */
 
   // Masking and handshakes
-  `KL_ASSERT(MaskedChainZero_A, !$isunknown(active_q) |-> ((masked_o & active_q) == '0), clk_i,
+  `KL_ASSERT(MaskedChainZero_A, !$isunknown(active_q) |-> ((masked_o & ~active_q) == '0), clk_i,
              rst_ni)
   `KL_ASSERT(TblAckWithReq_A, tbl_rsp_o.ack |-> tbl_req_i.req, clk_i, rst_ni)
   `KL_ASSERT(TblAckPulse_A, tbl_rsp_o.ack |=> !tbl_rsp_o.ack, clk_i, rst_ni)
   `KL_ASSERT(EventWhenReady_A, event_i.valid |-> ready_q, clk_i, rst_ni)
   `KL_ASSERT(PortShared_A, !(eng_req && (tbl_state_q == TblData)), clk_i, rst_ni)
+
+  // Early decodes and the read word held for the acknowledge
+  `KL_ASSERT(LaneHotTracks_A, lane_hot_q == Lanes'(1) << lane_sel, clk_i, rst_ni)
+  `KL_ASSERT(ByteSelectTracks_A, (tbl_state_q == TblData) |-> byte_new_q == byte_new_d, clk_i,
+             rst_ni)
+  `KL_ASSERT(ByteSelectOneHot_A, (tbl_state_q == TblData) |-> (byte_new_q ^ byte_old_q) == '1,
+             clk_i, rst_ni)
+  `KL_ASSERT(TblReadHeld_A, (tbl_state_q == TblData) && !tbl_req_i.write |-> !ram_req, clk_i,
+             rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -7,7 +7,7 @@ build="${root}/build/prpg"
 mkdir -p "${build}"
 cd "${root}"
 
-sources=(rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_ram_sp.sv dv/models/fakeram7_128x64.sv
+sources=(rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.sv dv/models/fakeram7_128x64.sv
   dv/models/fakeram7_64x256.sv rtl/kl_prpg.sv dv/unit/prpg/tb_kl_prpg.sv)
 
 echo "run.sh: building tb_kl_prpg with Verilator in build/prpg"

@@ -7,7 +7,7 @@ build="${root}/build/prpg/sig"
 mkdir -p "${build}"
 cd "${root}"
 
-sources=(rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_sig.sv dv/unit/sig/tb_kl_sig.sv)
+sources=(rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_clock_gate.sv rtl/kl_sig.sv dv/unit/sig/tb_kl_sig.sv)
 
 echo "run.sh: building tb_kl_sig with Verilator in build/prpg/sig"
 verilator --binary --timing --assert -Wall -Wno-fatal -Irtl \
