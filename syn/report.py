@@ -80,6 +80,8 @@ def main():
     parser.add_argument("--netlist", required=True, help="hierarchical netlist from Yosys")
     parser.add_argument("--timing", required=True, help="floorplan timing summary")
     parser.add_argument("--top", required=True, help="top module")
+    parser.add_argument("--breakdown", action="store_true",
+                        help="hierarchical run, for the split only; the flat run gives the total")
     args = parser.parse_args()
 
     # Count cells per unit
@@ -108,8 +110,11 @@ def main():
     if glue:
         print(f"{'(top level)':<20} {args.top:<16} {glue:>8} {0:>7}")
     print(f"{'Total':<20} {'':<16} {total:>8} {total_macros:>7}")
-    verdict = "within" if total <= CELL_TARGET else "over"
-    print(f"Cells without macros: {total}, {verdict} the target of {CELL_TARGET}")
+    if args.breakdown:
+        print(f"Cells without macros, hierarchical: {total} (port buffers included)")
+    else:
+        verdict = "within" if total < CELL_TARGET else "over"
+        print(f"Cells without macros: {total}, {verdict} the target of {CELL_TARGET}")
 
     # Report the slack
     log(f"reading {args.timing}")

@@ -59,8 +59,42 @@ for file in "${results}/1_2_yosys.v" "${reports}/kl_floorplan_timing.rpt"; do
     exit 1
   fi
 done
-python3 "${root}/syn/report.py" --top "${top}" \
+echo "run_synth.sh: cells per unit, hierarchical"
+breakdown=()
+if [ "${top}" = "kl_top" ] && [ $# -eq 0 ]; then
+  breakdown=(--breakdown)
+fi
+python3 "${root}/syn/report.py" --top "${top}" "${breakdown[@]}" \
   --netlist "${results}/1_2_yosys.v" \
   --timing "${reports}/kl_floorplan_timing.rpt"
 echo "run_synth.sh: logs in ${logs#"${root}"/}"
+
+# Synthesize the whole block flat for the instance total, because a
+# hierarchical run keeps port buffers and unused configuration fields
+if [ "${top}" = "kl_top" ] && [ $# -eq 0 ]; then
+  flat="${root}/build/syn/${top}_flat"
+  rm -rf "${flat}"
+  mkdir -p "${flat}"
+  cd "${flat}"
+  echo "run_synth.sh: flat synthesis of ${top} in build/syn/${top}_flat"
+  if ! make "${make_args[@]}" SYNTH_HIERARCHICAL=0 synth > "${flat}/synth.log" 2>&1 \
+    || ! make "${make_args[@]}" SYNTH_HIERARCHICAL=0 2_1_floorplan > "${flat}/floorplan.log" 2>&1; then
+    tail -30 "${flat}/synth.log"
+    echo "run_synth.sh: flat run failed"
+    exit 1
+  fi
+  flat_results="${flat}/results/asap7/${top}/base"
+  flat_reports="${flat}/reports/asap7/${top}/base"
+  for file in "${flat_results}/1_2_yosys.v" "${flat_reports}/kl_floorplan_timing.rpt"; do
+    if [ ! -s "${file}" ]; then
+      echo "run_synth.sh: missing ${file#"${root}"/}"
+      exit 1
+    fi
+  done
+  echo "run_synth.sh: whole block, flat"
+  python3 "${root}/syn/report.py" --top "${top}" \
+    --netlist "${flat_results}/1_2_yosys.v" \
+    --timing "${flat_reports}/kl_floorplan_timing.rpt"
+  end=$(date +%s)
+fi
 echo "run_synth.sh: total $((end - start)) s"
