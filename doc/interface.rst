@@ -897,10 +897,18 @@ as an abort only from the rise of ``quiesce_req_o`` until the rise of
 Aborts that arrive while one is being handled are the same abort, and
 STATUS records every source.
 
+An abort is accepted on the edge that completes the APB write of CTRL.ABORT,
+on the edge at which the core domain executes the TAP write of CTRL.ABORT, on
+the edge at which a capture acknowledge wait times out, and three
+``clk_i`` edges after ``part_reset_i`` rises, because that asynchronous input
+passes two synchronizer flops and an edge detector. A capture request raised
+before the abort is accepted is a request in flight.
+
 After an abort:
 
 * no shift edge occurs later than 2 cycles after the abort is accepted;
-* a capture request in flight is finished, or ended by its timeout;
+* a capture request in flight is finished, or ended by its timeout, and
+  ``scan_en_o`` stays low when its acknowledge arrives;
 * during entry, before ``scan_mode_o`` has risen, ``quiesce_req_o`` is held
   until ``quiesce_ack_i`` arrives or times out, and the partition is then
   released without a reset request;

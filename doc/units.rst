@@ -89,8 +89,11 @@ the bit leaving each chain at that edge:
 ``seq_event`` (``kl_event_t``) is valid for one cycle per pattern boundary,
 in the window after the capture acknowledge and before the next shift, and
 once at the start of the scan run before the first shift. kl_seq raises it
-only in a cycle in which ``mask_ready``, ``golden_ready`` and, if
-``reseed`` is set, ``seed_ready`` are high, and holds the window until then.
+only in a cycle in which ``mask_ready`` and, if ``reseed`` is set,
+``seed_ready`` are high, and holds the window until then. The first event
+also waits for ``golden_ready``. Later golden prefetches finish within three
+cycles of a signature, long before the next signature can arrive, so the
+window never waits for them.
 At least one cycle separates the event from the next shift.
 
 * ``first``: the event before pattern 0.

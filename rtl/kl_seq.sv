@@ -127,8 +127,12 @@ module kl_seq
   assign last_pattern = (patterns_left_q <= PatWidth'(1));
   assign window_reseed = (seeds_left_q != '0) && reseed_due && !last_pattern;
   assign event_reseed = first_q || window_reseed;
+  // Wait for the golden prefetch only before pattern 0. Later prefetches finish
+  // long before the next interval signature, and waiting on them at an
+  // interval boundary would stretch the window.
   assign event_fire    = (state_q == StSettle) && event_pending_q && mask_ready_i &&
-                         golden_ready_i && (seed_ready_i || !event_reseed) && !abort_i;
+                         (golden_ready_i || !first_q) && (seed_ready_i || !event_reseed) &&
+                         !abort_i;
 
   // Count the patterns to the next reseed
   // The register holds the distance before its decrement, so the reload needs

@@ -409,7 +409,8 @@ module tb_kl_seq;
       if (shift && cc_req) fail("shift with cc_req_o high");
       if (seq_event.valid && shift) fail("event on a shift edge");
       if (seq_event.valid &&
-          !(mask_ready && golden_ready && (seed_ready || !seq_event.reseed))) begin
+          !(mask_ready && (golden_ready || !seq_event.first) &&
+            (seed_ready || !seq_event.reseed))) begin
         fail("event while a ready is low");
       end
       if (cc_req && !prev_req && !flag_prev) begin
@@ -556,7 +557,8 @@ module tb_kl_seq;
           if (idle || cc_timeout || done) fail("idle_o or pulse in the capture window");
           exp_rs = exp_reseed(seg + 1);
           if (!ev_done) begin
-            rdy = mask_ready && golden_ready && (seed_ready || !exp_rs);
+            // Only the first event waits for the golden prefetch
+            rdy = mask_ready && (seed_ready || !exp_rs);
             if (seq_event.valid !== rdy) begin
               fail(rdy ? "event held although ready" : "event while not ready");
             end
