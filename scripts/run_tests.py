@@ -76,7 +76,7 @@ def run_one(kind, name, cmd, log_path):
     if kind == "top":
         passed = code == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
     else:
-        match = re.findall(r"^\s*(\d+) passed, (\d+) failed", output, re.M)
+        match = re.findall(r"^(?:\S+: )?(\d+) passed, (\d+) failed", output, re.M)
         passed = code == 0 and bool(match) and int(match[-1][1]) == 0 and int(match[-1][0]) > 0
     measures = [line for line in output.splitlines() if line.startswith("MEASURE")]
     return name, passed, time.time() - start, measures, log_path
@@ -107,10 +107,14 @@ def main():
         log(f"no tests listed in {os.path.relpath(REGRESSION, ROOT)}")
     for entry in entries:
         name = entry[0]
-        work.append(("top", name, [os.path.join(TB_OBJ, "Vkl_tb"), f"+test={name}"] + entry[1:]))
+        # Name a repeated test by its plusargs, so every run keeps its own log
+        suffix = "".join(re.sub(r"[^A-Za-z0-9]+", "_", arg) for arg in entry[1:] if arg != "+long")
+        label = name + suffix if suffix else name
+        work.append(("top", label, [os.path.join(TB_OBJ, "Vkl_tb"), f"+test={name}"] + entry[1:]))
 
     if args.only:
-        work = [item for item in work if item[1] in args.only]
+        work = [item for item in work
+                if item[1] in args.only or (item[0] == "top" and item[2][1][len("+test="):] in args.only)]
     built = True
     if any(item[0] == "top" for item in work) and not args.no_build:
         built = verilator_build()

@@ -1,0 +1,11 @@
++incdir+dv/tests
+dv/model/kl_model_pkg.sv
+dv/tb/kl_scoreboard.sv
+dv/tb/kl_sample_logic.sv
+dv/tb/kl_sample_circuit.sv
+dv/tb/kl_ring_chains.sv
+dv/bfm/kl_apb_bfm.sv
+dv/bfm/kl_cc_bfm.sv
+dv/bfm/kl_part_bfm.sv
+dv/bfm/kl_tap_bfm.sv
+dv/tb/kl_tb.sv
