@@ -989,7 +989,11 @@ Access TDR
      - 0
 
 A command performs one APB-equivalent access with all byte strobes set, and
-RESULT 2 stands for PSLVERR. A command is in flight from its Update-DR until
+RESULT 2 stands for PSLVERR. PENDING is also set after a reset of either
+domain until the TCK side holds a copy of the core counters made after that
+reset. After a TCK reset with no command in flight, the counters are valid
+in every capture from the fifth rising edge of ``tck_i`` after ``trst_ni`` is
+released. A command is in flight from its Update-DR until
 its result has returned to the TCK domain. A command updated while one is in
 flight is dropped and sets OVERRUN. A register access result is valid in a
 capture that comes at least 8 rising edges of ``tck_i`` after the Update-DR,

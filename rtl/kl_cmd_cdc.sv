@@ -89,6 +89,7 @@ module kl_cmd_cdc
   logic                             tck_echo_q;
   logic                             tck_clear;
   logic                             between_commands;
+  logic                             mirror_withdraw;
   logic                             mirror_launch;
   logic                             mirror_taken;
 
@@ -237,8 +238,12 @@ module kl_cmd_cdc
   // The seed epoch goes out one cycle late, so a copy that claims a seed
   // also shows it in the FIFO level. After a core reset the copy waits for
   // the TCK echo to fall, because the TCK side arms only on a low request.
+  // A TCK reset withdraws the copy in flight, and a fresh copy marked
+  // tck_cleared goes out once the clear is applied, so the TCK side has the
+  // counters soon after its own reset ends.
+  assign mirror_withdraw = tck_notice_s && !tck_echo_q;
   assign mirror_launch = !mirror_req_q && !mirror_ack_s && !core_notice_q && !core_echo_s
-                         && !tck_notice_s;
+                         && !mirror_withdraw;
   assign mirror_taken = mirror_req_q && mirror_ack_s;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -247,7 +252,7 @@ module kl_cmd_cdc
       start_toggle_q <= 1'b0;
     end else begin
       if (start_i) start_toggle_q <= !start_toggle_q;
-      if (tck_notice_s) begin
+      if (mirror_withdraw) begin
         mirror_req_q <= 1'b0;
       end else if (mirror_launch) begin
         mirror_req_q <= 1'b1;
@@ -265,6 +270,7 @@ module kl_cmd_cdc
   );
 
   always_ff @(posedge mirror_clk) begin
+    mirror_q.tck_cleared  <= tck_notice_s;
     mirror_q.start_toggle <= start_toggle_q;
     mirror_q.cmd_count    <= cmd_count_i;
     mirror_q.cmd_epoch    <= cmd_epoch_q;
@@ -320,7 +326,9 @@ module kl_cmd_cdc
   `KL_ASSERT(PushAckIsPulse_A, seed_push_o && seed_push_ack_i |=> !seed_push_o, clk_i, rst_ni)
   `KL_ASSERT(DropWithAck_A, seed_push_drop_i |-> seed_push_ack_i, clk_i, rst_ni)
   `KL_ASSERT(TapReqHeld_A, tap_req_o && !tap_done_i |=> tap_req_o && $stable(cmd_i), clk_i, rst_ni)
+  `KL_ASSERT(ClearedCopyAfterEcho_A, mirror_launch && tck_notice_s |-> tck_echo_q, clk_i, rst_ni)
   `KL_COVER(TckClearMidCommand_C, tck_notice_s && !between_commands, clk_i, rst_ni)
+  `KL_COVER(ClearedCopyLaunched_C, mirror_launch && tck_notice_s, clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -48,7 +48,9 @@ package kl_regs_pkg;
   } kl_seed_rsp_t;
 
   // Core status copied into the TCK domain between commands
+  // tck_cleared marks a copy launched after the core applied a TCK reset.
   typedef struct packed {
+    logic                      tck_cleared;
     logic                      start_toggle;
     logic [TapCountWidth-1:0]  cmd_count;
     logic [EpochWidth-1:0]     cmd_epoch;

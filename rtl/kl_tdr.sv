@@ -133,13 +133,16 @@ module kl_tdr
   );
 
   // Decode the TAP events
-  // No command is taken while either reset notice is outstanding.
+  // No command is taken while either reset notice is outstanding. A status
+  // copy marked tck_cleared is taken earlier, because the core launched it
+  // after applying the TCK reset.
   assign access_update = tap_sel_access_i && tap_update_dr_i && tdr_q[AccessValidBit];
   assign seed_update = tap_sel_seed_i && tap_update_dr_i;
   assign closed = core_notice_s || tck_notice_q;
   assign cmd_answer = cmd_req_q && cmd_ack_s;
   assign seed_answer = seed_req_q && seed_ack_s;
-  assign mirror_take = mirror_req_s && !mirror_ack_q && mirror_armed_q && !closed;
+  assign mirror_take = mirror_req_s && !mirror_ack_q && mirror_armed_q && !core_notice_s
+                       && (!tck_notice_q || mirror_i.tck_cleared);
   assign cmd_load = access_update && !closed && !cmd_pending_q;
   assign seed_load = seed_update && !closed && !seed_pending_q;
 
@@ -287,16 +290,18 @@ module kl_tdr
 
   // Only a finished command shows its read data. Errors and writes
   // return 0 from the core, so rdata_q needs no clear and no reset.
+  // A count copy older than the last reset of either domain is never
+  // shown. PENDING stays set until the first copy after the reset arrives.
   always_comb begin
     access_capture = '0;
     if (result_d == ResultDone) access_capture[ApbDataWidth-1:0] = rdata_d;
-    access_capture[AccessPendingBit] = cmd_pending_d;
+    access_capture[AccessPendingBit] = cmd_pending_d || !cmd_known_d;
     access_capture[AccessResultLsb+:2] = result_d;
     access_capture[AccessOverrunBit] = overrun_d;
     access_capture[AccessCountMsb:AccessCountLsb] = cmd_count_d;
 
     seed_capture = '0;
-    seed_capture[SeedPendingBit] = seed_pending_d;
+    seed_capture[SeedPendingBit] = seed_pending_d || !seed_known_d;
     seed_capture[SeedDroppedBit] = seed_dropped_d;
     seed_capture[SeedOverrunBit] = overrun_d;
     seed_capture[SeedLevelMsb:SeedLevelLsb] = level_shown;
@@ -435,6 +440,9 @@ module kl_tdr
   `KL_COVER(CommandDropped_C, access_update && cmd_pending_q, tck_i, trst_ni)
   `KL_COVER(SeedInFlightCaptured_C, tap_sel_seed_i && tap_capture_dr_i && seed_pending_q, tck_i,
             trst_ni)
+  `KL_COVER(CountUnknownCaptured_C, tap_sel_seed_i && tap_capture_dr_i && !seed_known_d, tck_i,
+            trst_ni)
+  `KL_COVER(CopyBeforeEcho_C, mirror_take && tck_notice_q, tck_i, trst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

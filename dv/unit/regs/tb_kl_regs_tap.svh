@@ -48,7 +48,8 @@ endtask
 
 // Scan one TDR from Run-Test/Idle back to one Run-Test/Idle cycle
 task automatic tap_scan(input bit seed_register, input logic [63:0] data_in,
-                        output logic [63:0] data_out, input bit to_idle = 1'b1);
+                        output logic [63:0] data_out, input bit to_idle = 1'b1,
+                        input bit update = 1'b1);
   tap_step(1'b0, 1'b0, 1'b0, 1'b0);
   tap_sel_access = !seed_register;
   tap_sel_seed   = seed_register;
@@ -59,7 +60,7 @@ task automatic tap_scan(input bit seed_register, input logic [63:0] data_in,
     data_out[i] = tdo;
   end
   tap_step(1'b0, 1'b0, 1'b0, 1'b0);
-  tap_step(1'b0, 1'b0, 1'b1, 1'b0);
+  tap_step(1'b0, 1'b0, update, 1'b0);
   update_edge = tck_edge + 1;
   if (to_idle) tap_step(1'b0, 1'b0, 1'b0, 1'b0);
 endtask
@@ -190,7 +191,7 @@ endtask
 
 // Measure the capture distance after Update-DR
 int pending_at[11];
-int valid_at[11];
+int valid_at  [11];
 
 task automatic test_tap_latency();
   access_status_t status;
@@ -222,8 +223,7 @@ task automatic test_tap_latency();
     $display("[%0d]   capture %0d edges after Update-DR: %0d pending, %0d valid", cycle, d,
              pending_at[d], valid_at[d]);
   end
-  $display("[%0d] register result always valid from %0d edges after Update-DR", cycle,
-           first_valid);
+  $display("[%0d] register result always valid from %0d edges after Update-DR", cycle, first_valid);
   check(first_valid != 0 && first_valid <= 8, "register result valid 8 edges after Update-DR");
   check(pending_at[2] > 0, "PENDING seen in a capture 2 edges after Update-DR");
 endtask
@@ -392,6 +392,140 @@ task automatic test_tap_resets();
   write_ok(AddrIrqEnable, 32'h0);
 endtask
 
+// Capture the seed TDR without sending a seed
+task automatic tap_seed_status(output seed_status_t status);
+  logic [63:0] word;
+  tap_scan(1'b1, 64'h0, word, 1'b1, 1'b0);
+  status = decode_seed(word);
+endtask
+
+// Pulse trst_n from a falling edge of tck, then capture one TDR a given
+// number of rising edges after the release
+// Release in the low phase of tck to avoid a race with the TAP steps.
+task automatic tck_reset_capture(input bit seed_register, input int low_time, input int distance,
+                                 output logic [63:0] word);
+  int release_edge;
+  @(negedge tck);
+  trst_n = 1'b0;
+  #(low_time);
+  trst_n = 1'b1;
+  release_edge = tck_edge;
+  tap_idle(distance - 3);
+  tap_scan(seed_register, 64'h0, word, 1'b1, 1'b0);
+  check(capture_edge - release_edge == distance, $sformatf(
+        "capture %0d edges after the TCK reset, expected %0d", capture_edge - release_edge, distance
+        ));
+  tap_idle(20);
+endtask
+
+// Counter copies after a reset of either domain
+
+task automatic test_tap_reset_counts();
+  seed_status_t seed_status;
+  access_status_t access_status;
+  logic [63:0] word;
+  logic [31:0] seed_count;
+  logic [31:0] cmd_count;
+  int pending_count[16];
+  int first_valid;
+  int core_edge;
+  $display("[%0d] test: TAP counters after resets", cycle);
+
+  // Load known counts
+  seed_delay = 1;
+  for (int k = 0; k < 3; k++) begin
+    tap_seed(64'h5EED_0000 + 64'(k), seed_status);
+    tap_idle(6);
+  end
+  tap_run(1'b0, AddrId, 32'h0, access_status);
+  read_reg(AddrTapSeedCount, seed_count);
+  read_reg(AddrTapCmdCount, cmd_count);
+  check(seed_count != 0 && cmd_count != 0, "counts loaded before the resets");
+
+  // Sweep the capture after TCK resets of 5, 25 and 45 ns
+  for (int distance = 3; distance <= 12; distance++) pending_count[distance] = 0;
+  for (int low = 0; low <= 2; low++) begin
+    for (int distance = 3; distance <= 12; distance++) begin
+      tck_reset_capture(1'b1, (4 * low + 1) * TckHalf / 2, distance, word);
+      seed_status = decode_seed(word);
+      if (seed_status.pending) begin
+        if (low > 0) pending_count[distance]++;
+      end else begin
+        check(seed_status.count == seed_count[20:0] && seed_status.level == 7'(stub_level),
+              $sformatf(
+              "seed capture %0d edges after a TCK reset shows count %0d level %0d, expected %0d %0d",
+              distance,
+              seed_status.count,
+              seed_status.level,
+              seed_count,
+              stub_level
+              ));
+      end
+      tck_reset_capture(1'b0, (4 * low + 1) * TckHalf / 2, distance, word);
+      access_status = decode_access(word);
+      if (access_status.pending) begin
+        if (low > 0) pending_count[distance]++;
+      end else begin
+        check(access_status.count == cmd_count[15:0], $sformatf(
+              "access capture %0d edges after a TCK reset shows count %0d, expected %0d",
+              distance,
+              access_status.count,
+              cmd_count
+              ));
+      end
+    end
+  end
+  first_valid = 0;
+  for (int distance = 12; distance >= 3; distance--) begin
+    if (pending_count[distance] == 0) first_valid = distance;
+  end
+  $display(
+      "[%0d] counters valid in every capture from %0d edges after a TCK reset of 25 ns or more",
+      cycle, first_valid);
+  check(first_valid != 0 && first_valid <= 3, "counters valid 3 edges after the TCK reset");
+
+  // Reset the TCK side with a seed in flight
+  seed_delay = 200;
+  tap_seed(64'h5EED_00FF, seed_status);
+  tck_reset_capture(1'b1, 5 * TckHalf / 2, 3, word);
+  seed_status = decode_seed(word);
+  check(seed_status.pending || seed_status.count == seed_count[20:0] + 1, $sformatf(
+        "seed in flight at a TCK reset, capture shows count %0d without PENDING", seed_status.count
+        ));
+  for (int poll = 0; poll < 8 && seed_status.pending; poll++) tap_seed_status(seed_status);
+  check(!seed_status.pending && seed_status.count == seed_count[20:0] + 1, $sformatf(
+        "seed in flight at a TCK reset counted %0d, expected %0d", seed_status.count, seed_count + 1
+        ));
+  read_expect(AddrTapSeedCount, seed_count + 1);
+  seed_delay = 1;
+
+  // Sweep the capture after a core reset, which clears the counts
+  // The synchronizer gives the TCK side the reset two edges late, so the
+  // sweep starts at the third edge.
+  for (int distance = 3; distance <= 16; distance++) begin
+    @(negedge tck);
+    fork
+      core_reset();
+    join_none
+    core_edge = tck_edge;
+    tap_idle(distance - 3);
+    tap_seed_status(seed_status);
+    check(capture_edge - core_edge == distance, "capture distance after a core reset");
+    check(seed_status.pending || (seed_status.count == 0 && seed_status.level == 0), $sformatf(
+          "seed capture %0d edges after a core reset shows count %0d without PENDING",
+          distance,
+          seed_status.count
+          ));
+    tap_idle(20);
+    tap_seed_status(seed_status);
+    check(!seed_status.pending && seed_status.count == 0, "seed count 0 after a core reset");
+    tap_seed(64'h5EED_0100, seed_status);
+    tap_idle(6);
+  end
+  tap_status(access_status);
+  check(!access_status.pending && access_status.count == 0, "command count 0 after a core reset");
+endtask
+
 task automatic run_tap_tests();
   @(negedge tck);
   trst_n = 1'b1;
@@ -403,4 +537,5 @@ task automatic run_tap_tests();
   test_tap_seeds();
   test_tap_collisions();
   test_tap_resets();
+  test_tap_reset_counts();
 endtask
