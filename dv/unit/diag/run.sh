@@ -12,7 +12,7 @@ sources=(rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.sv dv/models/fakeram7_
 
 # Verilator runs the assertions
 echo "run.sh: building tb_kl_diag with Verilator in build/xmask/diag"
-verilator --binary --timing --assert -Wall -Wno-fatal -Irtl \
+verilator --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
   --top-module tb_kl_diag --Mdir "${build}/obj" -o tb_kl_diag "${sources[@]}" \
   > "${build}/build.log" 2>&1 || {
   tail -40 "${build}/build.log"
@@ -25,7 +25,7 @@ echo "run.sh: running in Verilator"
 
 # Icarus runs the same bench four-state
 echo "run.sh: building tb_kl_diag with Icarus"
-iverilog -g2012 -DKL_NO_ASSERT -Irtl -s tb_kl_diag -o "${build}/tb_kl_diag.vvp" \
+iverilog -g2012 -DKL_NO_ASSERT -Irtl -Idv/unit -s tb_kl_diag -o "${build}/tb_kl_diag.vvp" \
   "${sources[@]}" > "${build}/build_icarus.log" 2>&1 || {
   grep -v "sorry: constant selects" "${build}/build_icarus.log" | tail -40
   echo "run.sh: Icarus build failed"

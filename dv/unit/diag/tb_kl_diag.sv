@@ -286,4 +286,8 @@ module tb_kl_diag;
     $finish;
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 100_000;
+  `include "kl_watchdog.svh"
+
 endmodule

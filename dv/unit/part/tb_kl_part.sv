@@ -592,4 +592,8 @@ module tb_kl_part;
     $fatal(1, "tb_kl_part: timeout");
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 1_000_000;
+  `include "kl_watchdog.svh"
+
 endmodule

@@ -435,4 +435,8 @@ module tb_kl_prpg;
     $finish;
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 100_000;
+  `include "kl_watchdog.svh"
+
 endmodule

@@ -466,4 +466,8 @@ module tb_kl_regs;
     $finish;
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+  `include "kl_watchdog.svh"
+
 endmodule

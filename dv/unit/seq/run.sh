@@ -9,7 +9,7 @@ cd "$root"
 
 echo "seq: building in build/seq"
 verilator --binary --timing --assert -j 0 --timescale 1ns/1ps \
-  -Irtl --top-module tb_kl_seq -Mdir "$build" -o Vtb_kl_seq \
+  -Irtl -Idv/unit --top-module tb_kl_seq -Mdir "$build" -o Vtb_kl_seq \
   rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_seq.sv dv/unit/seq/tb_kl_seq.sv >"$build/build.log" 2>&1 || {
   cat "$build/build.log"
   exit 1

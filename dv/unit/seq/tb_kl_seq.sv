@@ -1282,4 +1282,8 @@ module tb_kl_seq;
     $finish(0);
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+  `include "kl_watchdog.svh"
+
 endmodule

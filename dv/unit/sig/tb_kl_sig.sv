@@ -141,4 +141,8 @@ module tb_kl_sig;
     $finish;
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 100_000;
+  `include "kl_watchdog.svh"
+
 endmodule

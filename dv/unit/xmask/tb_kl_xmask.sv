@@ -320,4 +320,8 @@ module tb_kl_xmask;
     $finish;
   end
 
+  // Cycle watchdog
+  localparam longint unsigned WatchdogCycles = 100_000;
+  `include "kl_watchdog.svh"
+
 endmodule
