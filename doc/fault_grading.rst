@@ -142,16 +142,57 @@ equal.
 Top-level checks
 ----------------
 
-Two checks need the whole block in the testbench and are not run by
-``make grade`` yet: applying the top-off seeds through the block, and comparing
-the block's pass or fail verdict with kyupy's for 200 patched faults. The
-``patch`` step of ``dv/grade/kl_grade.py`` prepares the second one. It writes
+The block's own verdicts are checked on 200 patched faults (see `Block
+verdicts`_). Applying the top-off seeds through the block is not done yet,
+because no prediction of the sample circuit's signatures that is independent
+of the block exists. The ``patch`` step of ``dv/grade/kl_grade.py`` writes
 copies of the gate netlist with one stuck-at fault each, as a drop-in module
-``kl_sample_logic`` that replaces ``dv/tb/kl_sample_logic.sv`` in the
-testbench build, together with kyupy's verdict for the first few random
-patterns::
+``kl_sample_logic`` that replaces ``dv/tb/kl_sample_logic.sv``, together with
+kyupy's verdict for the first few random patterns::
 
     build/grade/venv/bin/python dv/grade/kl_grade.py \
         --netlist build/grade/kl_sample_logic_gates.v patch \
         --patterns build/grade/export/random.txt --pattern-count 8 \
         --out-dir build/grade/patched
+
+Block verdicts
+--------------
+
+``make grade`` ends with ``dv/grade/run_verdicts.sh``, which runs the block
+itself on 200 patched faults in the four-state Icarus harness
+(``dv/xtb/kl_xtb.sv``). The script writes the patched copies with the
+``patch`` step shown above, dumps the fault-free signatures once, and then
+builds and runs every copy in compare mode on all cores. A fault that the
+block reports as FAIL must be one that kyupy detects in the same patterns.
+You can run the step alone once the grading has left its netlist, patterns
+and virtual environment in ``build/grade``.
+
+Every run uses L = 8, P = 8 and I = 1, with seed 0 from ``KL_GRADE_SEED0``
+and the chains of ``KL_GRADE_MASKED_CHAINS`` blocked in mask set 0. The step
+fails on any mismatch, on any copy that does not build or finish, and when
+only one verdict occurs. The results are in ``build/grade/verdicts``.
+
+Icarus Verilog 13 cannot read ``kl_regs_file``, ``kl_cmd_cdc``, ``kl_tdr`` and
+``kl_sig``, so ``dv/xtb/build.sh`` passes these four modules through Yosys
+(``read_slang`` and ``proc``) and compiles the rest of the RTL as written. Note
+that the translated modules turn an unknown ``if`` condition into an unknown
+result, where the RTL would take the ``else`` branch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Patched faults
+     - 200
+   * - Block FAIL, kyupy detected
+     - 175, 175
+   * - Block PASS, kyupy not detected
+     - 25, 25
+   * - Mismatches
+     - 0
+   * - Runtime of ``run_verdicts.sh``
+     - 472 s on 8 cores shared with other jobs
+
+The top-off seeds have not been run through the block, because no prediction
+of the sample circuit's signatures independent of the block exists yet.

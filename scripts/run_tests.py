@@ -96,7 +96,7 @@ def main():
     for unit_script in sorted(
             [os.path.join("dv", "unit", d, "run.sh") for d in
              (os.listdir(os.path.join(ROOT, "dv", "unit")) if os.path.isdir(os.path.join(ROOT, "dv", "unit")) else [])]
-            + [os.path.join("dv", "model", "run_selftest.sh")]):
+            + [os.path.join("dv", "model", "run_selftest.sh"), os.path.join("dv", "xtb", "run.sh")]):
         if os.path.exists(os.path.join(ROOT, unit_script)):
             name = "unit_" + os.path.basename(os.path.dirname(unit_script))
             work.append(("unit", name, ["bash", unit_script]))

@@ -117,6 +117,9 @@ if ! grade_py final --stuck "$build/stuck_random.json" \
   grep -v "Cuda unavailable" | tee "$build/report.txt"; then
   status=1
 fi
+
+# Compare the block's verdicts with kyupy's on 200 patched faults
+bash "$grade/run_verdicts.sh" || status=1
 say "runtime $(($(date +%s) - started)) s"
 [[ $status -eq 0 ]] || fail "grading"
 say "passed"
