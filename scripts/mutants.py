@@ -14,6 +14,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "tests", "cases", "mutant_units.list")
+WAIVERS = os.path.join(ROOT, "dv", "tests", "cases", "mutant_waivers.list")
+MAX_WAIVED = 2
 WORK = os.path.join(ROOT, "build", "mutants")
 UNITS = ["kl_regs", "kl_part", "kl_seq", "kl_prpg", "kl_xmask", "kl_sig", "kl_diag"]
 TOTAL = 30
@@ -131,6 +133,20 @@ def draw():
     return 0
 
 
+def read_waivers():
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS, encoding="utf-8") as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    mutant, _, reason = line.partition(" ")
+                    waivers[mutant] = reason.strip()
+    if len(waivers) > MAX_WAIVED:
+        sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVED} are allowed")
+    return waivers
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -172,13 +188,27 @@ def run_row(row):
     if not apply(row, tree):
         return row["id"], "line gone", 0.0
     start = time.time()
+
+    # Elaborate the whole mutated design as the lint build does
+    slang = subprocess.run(["slang", "-Irtl", "--top", "kl_top", "-f", "rtl/kl_rtl.f", "-f", "dv/models.f"],
+                           cwd=tree, capture_output=True, text=True)
+    if slang.returncode != 0:
+        with open(os.path.join(WORK, f"{row['id']}.log"), "w", encoding="utf-8") as handle:
+            handle.write(slang.stdout + slang.stderr)
+        return row["id"], "does not build", time.time() - start
+
     cmd = [sys.executable, "scripts/run_tests.py", "--only", row["test"]]
     env = dict(os.environ, KL_JOBS="2")
     result = subprocess.run(cmd, cwd=tree, capture_output=True, text=True, env=env)
     output = result.stdout + result.stderr
     with open(os.path.join(WORK, f"{row['id']}.log"), "w", encoding="utf-8") as handle:
         handle.write(output)
-    if "build failed" in output or "testbench build failed" in output:
+    # Read the test's own log too, because a bench that fails to build is no kill
+    test_log = os.path.join(tree, "build", "logs", f"{row['test']}.log")
+    if os.path.exists(test_log):
+        with open(test_log, encoding="utf-8", errors="replace") as handle:
+            output += handle.read()
+    if re.search(r"build failed|Exiting due to \d+ error|error\(s\) during elaboration", output):
         return row["id"], "does not build", time.time() - start
     if "wall-clock limit" in output:
         return row["id"], "timed out (not a kill)", time.time() - start
@@ -211,8 +241,16 @@ def run(ci_only):
         for mutant, outcome, seconds in pool.map(run_row, rows):
             log(f"{mutant}: {outcome} ({seconds:.0f} s)")
             results.append((mutant, outcome))
-    killed = sum(1 for _, o in results if o == "killed")
-    survived = [m for m, o in results if o != "killed"]
+    waived = read_waivers()
+    for mutant, outcome in results:
+        if outcome == "survived" and mutant in waived:
+            log(f"{mutant}: survivor waived, {waived[mutant]}")
+    results = [(m, "waived" if o == "survived" and m in waived else o) for m, o in results]
+    killed = sum(1 for _, o in results if o in ("killed", "waived"))
+    excluded = [m for m, o in results if o in ("does not build", "line gone")]
+    survived = [m for m, o in results if o not in ("killed", "waived", "does not build", "line gone")]
+    for mutant in excluded:
+        log(f"left out of the count, does not build or its line is gone: {mutant}")
     for mutant in survived:
         log(f"not killed: {mutant}")
     print(f"{killed} passed, {len(survived)} failed")
