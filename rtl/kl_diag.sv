@@ -30,77 +30,73 @@ module kl_diag
   localparam int unsigned HalfBytes = HalfWidth / ByteWidth;
   localparam int unsigned WordBytes = GoldenRamDataWidth / ByteWidth;
 
-  typedef enum logic [1:0] {
-    TblIdle = 2'd0,
-    TblData = 2'd1,
-    TblAck  = 2'd2
-  } tbl_state_e;
 
   // Run state
-  logic                                run_q;
-  logic                                run_d;
-  logic                                compare;
-  logic                                accept;
+  logic                          run_q;
+  logic                          run_d;
+  logic                          compare;
+  logic                          accept;
 
   // Signature stage
-  logic                                stage_q;
-  logic                                stage_d;
-  logic                                stage_last_q;
-  logic                                stage_last_d;
-  logic       [         IntvWidth-1:0] stage_intv_q;
-  logic       [         IntvWidth-1:0] stage_intv_d;
-  logic       [          SigWidth-1:0] last_sig_q;
-  logic                                last_sig_clk;
-  logic                                mismatch;
-  logic                                dump_write;
+  logic                          stage_q;
+  logic                          stage_d;
+  logic                          stage_last_q;
+  logic                          stage_last_d;
+  logic [         IntvWidth-1:0] stage_intv_q;
+  logic [         IntvWidth-1:0] stage_intv_d;
+  logic [          SigWidth-1:0] last_sig_q;
+  logic                          last_sig_clk;
+  logic                          mismatch;
+  logic                          dump_write;
 
   // Golden prefetch
-  logic                                fetch_q;
-  logic                                fetch_d;
-  logic       [GoldenRamAddrWidth-1:0] fetch_word_q;
-  logic       [GoldenRamAddrWidth-1:0] fetch_word_d;
-  logic                                land_q;
-  logic                                land_d;
-  logic                                ready_q;
-  logic                                ready_d;
+  logic                          fetch_q;
+  logic                          fetch_d;
+  logic [GoldenRamAddrWidth-1:0] fetch_word_q;
+  logic [GoldenRamAddrWidth-1:0] fetch_word_d;
+  logic                          land_q;
+  logic                          land_d;
+  logic                          ready_q;
+  logic                          ready_d;
 
   // Results
-  logic       [      MaxIntervals-1:0] fail_map_q;
-  logic       [      MaxIntervals-1:0] fail_map_d;
-  logic                                first_fail_valid_q;
-  logic                                first_fail_valid_d;
-  logic       [         IntvWidth-1:0] first_fail_q;
-  logic       [         IntvWidth-1:0] first_fail_d;
-  logic                                fail_q;
-  logic                                fail_d;
-  logic                                done_q;
-  logic                                done_d;
-  logic                                done_seen_q;
-  logic                                done_seen_d;
+  logic [      MaxIntervals-1:0] fail_map_q;
+  logic [      MaxIntervals-1:0] fail_map_d;
+  logic                          first_fail_valid_q;
+  logic                          first_fail_valid_d;
+  logic [         IntvWidth-1:0] first_fail_q;
+  logic [         IntvWidth-1:0] first_fail_d;
+  logic                          fail_q;
+  logic                          fail_d;
+  logic                          done_q;
+  logic                          done_d;
+  logic                          done_seen_q;
+  logic                          done_seen_d;
 
   // Table window
-  tbl_state_e                          tbl_state_q;
-  tbl_state_e                          tbl_state_d;
-  logic       [                   1:0] half_hot_q;
-  logic       [         WordBytes-1:0] byte_new_d;
-  logic       [         WordBytes-1:0] byte_new_q;
-  logic       [         WordBytes-1:0] byte_old_d;
-  logic       [         WordBytes-1:0] byte_old_q;
-  logic                                tbl_start;
-  logic                                tbl_req;
-  logic                                tbl_write;
-  logic                                tbl_half;
-  logic       [         HalfBytes-1:0] tbl_strb;
-  logic       [         HalfWidth-1:0] tbl_wdata;
-  logic       [GoldenRamAddrWidth-1:0] tbl_word;
+  logic                          tbl_idle;
+  logic                          tbl_data;
+  logic                          tbl_ack;
+  logic [                   1:0] half_hot_q;
+  logic [         WordBytes-1:0] byte_new_d;
+  logic [         WordBytes-1:0] byte_new_q;
+  logic [         WordBytes-1:0] byte_old_d;
+  logic [         WordBytes-1:0] byte_old_q;
+  logic                          tbl_start;
+  logic                          tbl_req;
+  logic                          tbl_write;
+  logic                          tbl_half;
+  logic [         HalfBytes-1:0] tbl_strb;
+  logic [         HalfWidth-1:0] tbl_wdata;
+  logic [GoldenRamAddrWidth-1:0] tbl_word;
 
   // Macro port
-  logic                                run_req;
-  logic                                ram_req;
-  logic                                ram_write;
-  logic       [GoldenRamAddrWidth-1:0] ram_addr;
-  logic       [GoldenRamDataWidth-1:0] ram_wdata;
-  logic       [GoldenRamDataWidth-1:0] ram_rdata;
+  logic                          run_req;
+  logic                          ram_req;
+  logic                          ram_write;
+  logic [GoldenRamAddrWidth-1:0] ram_addr;
+  logic [GoldenRamDataWidth-1:0] ram_wdata;
+  logic [GoldenRamDataWidth-1:0] ram_rdata;
 
   assign compare = (cfg_i.diag_mode == DiagCompare);
   assign accept = sig_i.valid && run_q && !abort_i;
@@ -248,46 +244,23 @@ module kl_diag
   assign tbl_half = tbl_req_i.addr[0];
   assign tbl_strb = tbl_req_i.strb;
   assign tbl_wdata = tbl_req_i.wdata;
-  assign tbl_start = (tbl_state_q == TblIdle) && tbl_req_i.req && !run_req && !start_i;
+  assign tbl_start = tbl_idle && tbl_req_i.req && !run_req && !start_i;
 
-  always_comb begin
-    tbl_state_d = tbl_state_q;
-    tbl_req = 1'b0;
-    tbl_write = 1'b0;
-
-    unique case (tbl_state_q)
-      TblIdle: begin
-        if (tbl_start) begin
-          tbl_req = 1'b1;
-          tbl_state_d = TblData;
-        end
-      end
-
-      TblData: begin
-        if (tbl_req_i.write) begin
-          tbl_req   = 1'b1;
-          tbl_write = 1'b1;
-        end
-        tbl_state_d = TblAck;
-      end
-
-      TblAck: begin
-        tbl_state_d = TblIdle;
-      end
-
-      default: begin
-        tbl_state_d = TblIdle;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tbl_state_q <= TblIdle;
-    end else begin
-      tbl_state_q <= tbl_state_d;
-    end
-  end
+  // The golden window has no engine lane to steer, so the look-ahead is unused
+  /* verilator lint_off PINCONNECTEMPTY */
+  kl_tbl_seq u_tbl_seq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .go_i       (tbl_start),
+      .write_i    (tbl_req_i.write),
+      .idle_o     (tbl_idle),
+      .data_o     (tbl_data),
+      .busy_next_o(),
+      .ram_req_o  (tbl_req),
+      .ram_write_o(tbl_write),
+      .ack_o      (tbl_ack)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Decode the half and the written bytes one cycle early
   // The request is held until the acknowledge, so the selects are registered
@@ -306,7 +279,7 @@ module kl_diag
   // Answer a read straight from the macro output
   // No access is made in the data cycle of a read, so the macro still holds
   // the word in the acknowledge cycle and no holding register is needed.
-  assign tbl_rsp_o.ack = (tbl_state_q == TblAck);
+  assign tbl_rsp_o.ack = tbl_ack;
   assign tbl_rsp_o.rdata = ({HalfWidth{half_hot_q[1]}} & ram_rdata[GoldenRamDataWidth-1:HalfWidth])
                          | ({HalfWidth{half_hot_q[0]}} & ram_rdata[HalfWidth-1:0]);
 
@@ -358,17 +331,15 @@ module kl_diag
   `KL_ASSERT(DoneOnce_A, done_o |-> !done_seen_q, clk_i, rst_ni)
   `KL_ASSERT(TblAckWithReq_A, tbl_rsp_o.ack |-> tbl_req_i.req, clk_i, rst_ni)
   `KL_ASSERT(TblAckPulse_A, tbl_rsp_o.ack |=> !tbl_rsp_o.ack, clk_i, rst_ni)
-  `KL_ASSERT(PortShared_A, !(run_req && (tbl_state_q == TblData)), clk_i, rst_ni)
+  `KL_ASSERT(PortShared_A, !(run_req && tbl_data), clk_i, rst_ni)
 
   // The golden value stays on the macro output until it is compared
   `KL_ASSERT(NoTableInRun_A, tbl_start |-> !run_q, clk_i, rst_ni)
   `KL_ASSERT(GoldenKnown_A, stage_q && compare |-> !$isunknown(ram_rdata), clk_i, rst_ni)
 
   // Early decodes and the read word held for the acknowledge
-  `KL_ASSERT(ByteSelectInData_A, (byte_new_q | byte_old_q) != '0 |-> tbl_state_q == TblData, clk_i,
-             rst_ni)
-  `KL_ASSERT(TblReadHeld_A, (tbl_state_q == TblData) && !tbl_req_i.write |-> !ram_req, clk_i,
-             rst_ni)
+  `KL_ASSERT(ByteSelectInData_A, (byte_new_q | byte_old_q) != '0 |-> tbl_data, clk_i, rst_ni)
+  `KL_ASSERT(TblReadHeld_A, tbl_data && !tbl_req_i.write |-> !ram_req, clk_i, rst_ni)
   `KL_ASSERT(TblHalfTracks_A, tbl_rsp_o.ack |-> half_hot_q == {tbl_half, !tbl_half}, clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */

@@ -6,6 +6,7 @@ rtl/kl_sync.sv
 rtl/kl_rst_sync.sv
 rtl/kl_clock_gate.sv
 rtl/kl_ram_sp.sv
+rtl/kl_tbl_seq.sv
 rtl/kl_arbiter.sv
 rtl/kl_regs_apb.sv
 rtl/kl_regs_file.sv

@@ -57,11 +57,6 @@ module kl_xmask
     EngLand     = 3'd6
   } eng_state_e;
 
-  typedef enum logic [1:0] {
-    TblIdle = 2'd0,
-    TblData = 2'd1,
-    TblAck  = 2'd2
-  } tbl_state_e;
 
   // Scan capture
   logic       [       NumChains-1:0] capture_q;
@@ -104,8 +99,10 @@ module kl_xmask
   logic       [MaskRamAddrWidth-1:0] eng_addr;
 
   // Table window
-  tbl_state_e                        tbl_state_q;
-  tbl_state_e                        tbl_state_d;
+  logic                              tbl_idle;
+  logic                              tbl_data;
+  logic                              tbl_busy_next;
+  logic                              tbl_ack;
   logic                              tbl_start;
   logic                              tbl_req;
   logic                              tbl_write;
@@ -168,8 +165,8 @@ module kl_xmask
   // The lane of the next cycle is decoded one cycle early into a one-hot
   // register, which leaves an AND-OR per bit instead of an 8-way multiplexer.
   // A table request is held until its acknowledge, so its lane is known early.
-  assign lane_sel = (tbl_state_q != TblIdle) ? tbl_lane : desc_idx_q[LaneIdxWidth-1:0];
-  assign lane_next = (tbl_state_d != TblIdle) ? tbl_lane : desc_idx_d[LaneIdxWidth-1:0];
+  assign lane_sel = !tbl_idle ? tbl_lane : desc_idx_q[LaneIdxWidth-1:0];
+  assign lane_next = tbl_busy_next ? tbl_lane : desc_idx_d[LaneIdxWidth-1:0];
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -346,56 +343,29 @@ module kl_xmask
   end
 
   // Serve the table window
-  assign tbl_word = tbl_req_i.addr[TableAddrWidth-1:LaneIdxWidth];
-  assign tbl_lane = tbl_req_i.addr[LaneIdxWidth-1:0];
-  assign tbl_strb = tbl_req_i.strb;
+  assign tbl_word  = tbl_req_i.addr[TableAddrWidth-1:LaneIdxWidth];
+  assign tbl_lane  = tbl_req_i.addr[LaneIdxWidth-1:0];
+  assign tbl_strb  = tbl_req_i.strb;
   assign tbl_wdata = tbl_req_i.wdata;
-  assign tbl_start = (tbl_state_q == TblIdle) && tbl_req_i.req && !eng_req &&
-                     (eng_state_q == EngIdle) && !start_i;
+  assign tbl_start = tbl_idle && tbl_req_i.req && !eng_req && (eng_state_q == EngIdle) && !start_i;
 
-  always_comb begin
-    tbl_state_d = tbl_state_q;
-    tbl_req = 1'b0;
-    tbl_write = 1'b0;
-
-    unique case (tbl_state_q)
-      TblIdle: begin
-        if (tbl_start) begin
-          tbl_req = 1'b1;
-          tbl_state_d = TblData;
-        end
-      end
-
-      TblData: begin
-        if (tbl_req_i.write) begin
-          tbl_req   = 1'b1;
-          tbl_write = 1'b1;
-        end
-        tbl_state_d = TblAck;
-      end
-
-      TblAck: begin
-        tbl_state_d = TblIdle;
-      end
-
-      default: begin
-        tbl_state_d = TblIdle;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tbl_state_q <= TblIdle;
-    end else begin
-      tbl_state_q <= tbl_state_d;
-    end
-  end
+  kl_tbl_seq u_tbl_seq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .go_i       (tbl_start),
+      .write_i    (tbl_req_i.write),
+      .idle_o     (tbl_idle),
+      .data_o     (tbl_data),
+      .busy_next_o(tbl_busy_next),
+      .ram_req_o  (tbl_req),
+      .ram_write_o(tbl_write),
+      .ack_o      (tbl_ack)
+  );
 
   // Answer a read straight from the macro output
   // No access is made in the data cycle of a read, so the macro still holds
   // the word in the acknowledge cycle and no holding register is needed.
-  assign tbl_rsp_o.ack   = (tbl_state_q == TblAck);
+  assign tbl_rsp_o.ack   = tbl_ack;
   assign tbl_rsp_o.rdata = ~rdata_lane;
 
   // Decode the written bytes one cycle early
@@ -449,16 +419,13 @@ module kl_xmask
   `KL_ASSERT(TblAckWithReq_A, tbl_rsp_o.ack |-> tbl_req_i.req, clk_i, rst_ni)
   `KL_ASSERT(TblAckPulse_A, tbl_rsp_o.ack |=> !tbl_rsp_o.ack, clk_i, rst_ni)
   `KL_ASSERT(EventWhenReady_A, event_i.valid |-> ready_q, clk_i, rst_ni)
-  `KL_ASSERT(PortShared_A, !(eng_req && (tbl_state_q == TblData)), clk_i, rst_ni)
+  `KL_ASSERT(PortShared_A, !(eng_req && tbl_data), clk_i, rst_ni)
 
   // Early decodes and the read word held for the acknowledge
   `KL_ASSERT(LaneHotTracks_A, lane_hot_q == Lanes'(1) << lane_sel, clk_i, rst_ni)
-  `KL_ASSERT(ByteSelectTracks_A, (tbl_state_q == TblData) |-> byte_new_q == byte_new_d, clk_i,
-             rst_ni)
-  `KL_ASSERT(ByteSelectOneHot_A, (tbl_state_q == TblData) |-> (byte_new_q ^ byte_old_q) == '1,
-             clk_i, rst_ni)
-  `KL_ASSERT(TblReadHeld_A, (tbl_state_q == TblData) && !tbl_req_i.write |-> !ram_req, clk_i,
-             rst_ni)
+  `KL_ASSERT(ByteSelectTracks_A, tbl_data |-> byte_new_q == byte_new_d, clk_i, rst_ni)
+  `KL_ASSERT(ByteSelectOneHot_A, tbl_data |-> (byte_new_q ^ byte_old_q) == '1, clk_i, rst_ni)
+  `KL_ASSERT(TblReadHeld_A, tbl_data && !tbl_req_i.write |-> !ram_req, clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -7,7 +7,7 @@ build="${root}/build/xmask"
 mkdir -p "${build}"
 cd "${root}"
 
-sources=(rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.sv dv/models/fakeram7_128x64.sv
+sources=(rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.sv rtl/kl_tbl_seq.sv dv/models/fakeram7_128x64.sv
   dv/models/fakeram7_64x256.sv rtl/kl_xmask.sv dv/unit/xmask/tb_kl_xmask.sv)
 
 # Verilator runs the assertions
