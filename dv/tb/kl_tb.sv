@@ -292,6 +292,7 @@ module kl_tb;
       "mask_ranges": test_mask_ranges();
       "all_masked": test_all_masked();
       "miscompare": test_miscompare();
+      "linearity": test_linearity();
       "dump_compare": test_dump_compare();
       "loc_sample": test_loc_sample();
       "abort_apb": test_abort_apb();

@@ -263,3 +263,60 @@ endtask
 task automatic test_loc_sample();
   test_sample_modes(RateFull, CaptureLoc);
 endtask
+
+// Linearity: errors planted in the unload add their own signature to each interval
+task automatic test_linearity();
+  run_cfg_t cfg;
+  signature_t sigs[$];
+  signature_t error_sigs[$];
+  int unsigned patterns[$];
+  int unsigned edges[$];
+  chain_vec_t vectors[$];
+  logic [63:0] value;
+  longint unsigned cycles;
+  int unsigned pattern;
+  int unsigned edge_index;
+  bit taken;
+
+  set_watchdog(2_000_000);
+  cfg = base_cfg(8, 48, 6);
+  cfg.diag_mode = DiagDump;
+  model::predict(cfg, sigs);
+  program_config(cfg);
+  program_tables(cfg);
+  u_ring.set_length(8);
+
+  // Plant random error vectors on distinct unload edges
+  while (patterns.size() < 24) begin
+    pattern = $urandom_range(cfg.pattern_count - 1, 0);
+    edge_index = $urandom_range(cfg.chain_len - 1, 0);
+    taken = 1'b0;
+    for (int unsigned n = 0; n < patterns.size(); n++) begin
+      if (patterns[n] == pattern && edges[n] == edge_index) taken = 1'b1;
+    end
+    if (!taken) begin
+      patterns.push_back(pattern);
+      edges.push_back(edge_index);
+      vectors.push_back(random_chains(1 + $urandom_range(40, 0)));
+      u_ring.inject_error(pattern, edge_index, vectors[$]);
+    end
+  end
+  model::error_signatures(cfg, patterns, edges, vectors, error_sigs);
+  $display("linearity: %0d errors planted over %0d intervals", patterns.size(), sigs.size());
+
+  // Dump the faulty signatures and compare each with the sum of the two
+  prepare_models(cfg);
+  u_apb.write_check(RegCtrl, CtrlStart);
+  wait_run_end(cycles, 200_000);
+  check(u_ring.errors_applied == patterns.size(), $sformatf(
+        "%0d of %0d planted errors applied", u_ring.errors_applied, patterns.size()));
+  for (int unsigned i = 0; i < sigs.size(); i++) begin
+    read_golden(i, value);
+    check(value == (sigs[i] ^ error_sigs[i]), $sformatf(
+          "interval %0d: faulty signature %016h, fault-free %016h xor error stream %016h",
+          i, value, sigs[i], error_sigs[i]));
+    check(error_sigs[i] != '0 || value == sigs[i], $sformatf(
+          "interval %0d: signature moved without an error", i));
+  end
+  u_ring.clear_errors();
+endtask

@@ -50,6 +50,28 @@ class model;
   static function int unsigned range_of(input run_cfg_t cfg, input int unsigned pattern);
     return range_of_pattern(cfg, pattern);
   endfunction
+
+  // Signature of each interval for an unload that carries only the given errors
+  static function void error_signatures(input run_cfg_t cfg, input int unsigned patterns[$],
+                                        input int unsigned edges[$], input chain_vec_t vectors[$],
+                                        output signature_t signatures[$]);
+    signature_t signature = '0;
+    chain_vec_t error;
+    signatures.delete();
+    for (int unsigned p = 0; p < cfg.pattern_count; p++) begin
+      for (int unsigned j = 0; j < cfg.chain_len; j++) begin
+        error = '0;
+        for (int unsigned n = 0; n < patterns.size(); n++) begin
+          if (patterns[n] == p && edges[n] == j) error ^= vectors[n];
+        end
+        signature = glfsr_step(signature, compact(error & ~mask_for_pattern(cfg, p)));
+      end
+      if (is_interval_last(cfg, p)) begin
+        signatures.push_back(signature);
+        signature = '0;
+      end
+    end
+  endfunction
 endclass
 
 // Run limits written with every configuration
