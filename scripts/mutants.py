@@ -114,7 +114,8 @@ def draw():
     data = [c for c in pool if c[2] == "data"]
     picks = shuf_pick(control, (need + 1) // 2, "control") + shuf_pick(data, need // 2, "data")
     rows = list(existing)
-    for index, (path, number, kind) in enumerate(sorted(picks), start=len(existing) + 1):
+    first_id = max((int(r["id"][1:]) for r in existing), default=0) + 1
+    for index, (path, number, kind) in enumerate(sorted(picks), start=first_id):
         with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
             line = handle.readlines()[number - 1].rstrip("\n")
         code = line.split("//", 1)[0]
