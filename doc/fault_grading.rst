@@ -142,10 +142,15 @@ equal.
 Top-level checks
 ----------------
 
-The block's own verdicts are checked on 200 patched faults (see `Block
-verdicts`_). Applying the top-off seeds through the block is not done yet,
-because no prediction of the sample circuit's signatures that is independent
-of the block exists. The ``patch`` step of ``dv/grade/kl_grade.py`` writes
+The top-off seeds are applied through the block: ``make grade`` builds the
+top-level testbench and runs its ``topoff`` test, which loads seed 0 and the
+top-off seeds into the seed table, runs one pattern per seed (RESEED_START = 1,
+RESEED_PERIOD = 1) on the sample circuit in dump mode, checks every shift of
+``scan_in_o`` against the reference model and compares each dumped signature
+with the scoreboard's, which the model computes from the unload seen at
+``scan_out_i``. With the 32 seeds of the grading run all of them match. The
+block's own verdicts are checked on 200 patched faults (see `Block
+verdicts`_). The ``patch`` step of ``dv/grade/kl_grade.py`` writes
 copies of the gate netlist with one stuck-at fault each, as a drop-in module
 ``kl_sample_logic`` that replaces ``dv/tb/kl_sample_logic.sv``, together with
 kyupy's verdict for the first few random patterns::

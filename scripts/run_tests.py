@@ -86,9 +86,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", nargs="*", help="run only these tests")
     parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--build-only", action="store_true", help="build the top-level testbench only")
     args = parser.parse_args()
 
     os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
+    if args.build_only:
+        return 0 if verilator_build() else 1
+
     known = {entry[0] for entry in read_list(KNOWN)}
     work = []
 

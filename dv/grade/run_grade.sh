@@ -118,6 +118,25 @@ if ! grade_py final --stuck "$build/stuck_random.json" \
   status=1
 fi
 
+# Apply the top-off seeds through the block from the seed table
+if [[ -s "$build/topoff_seeds.txt" ]]; then
+  say "applying the top-off seeds through the block"
+  if ! python3 scripts/run_tests.py --build-only > "$build/topoff_block_build.log" 2>&1; then
+    say "FAILED: top-level testbench build, see $build/topoff_block_build.log"
+    status=1
+  elif ! build/tb/obj/Vkl_tb +test=topoff +seeds="$build/topoff_seeds.txt" +seed0="$seed0" \
+    > "$build/topoff_block.log" 2>&1 || ! grep -q "TEST PASSED" "$build/topoff_block.log"; then
+    tail -n 20 "$build/topoff_block.log"
+    say "FAILED: top-off seeds through the block"
+    status=1
+  else
+    grep "MEASURE" "$build/topoff_block.log" || true
+    say "top-off seeds through the block: loads and signatures match the model"
+  fi
+else
+  say "no top-off seeds were needed, so none are applied through the block"
+fi
+
 # Compare the block's verdicts with kyupy's on 200 patched faults
 bash "$grade/run_verdicts.sh" || status=1
 say "runtime $(($(date +%s) - started)) s"

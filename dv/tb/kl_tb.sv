@@ -275,6 +275,7 @@ module kl_tb;
     case (test_name)
       "smoke": test_smoke();
       "stuck_at_full": test_stuck_at(RateFull);
+      "topoff": test_topoff();
       "stuck_at_half": test_stuck_at(RateHalf);
       "stuck_at_quarter": test_stuck_at(RateQuarter);
       "chain_len_1": test_chain_len(1);

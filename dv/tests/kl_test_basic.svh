@@ -157,3 +157,58 @@ task automatic test_random_configs();
     run_hold_compare(cfg, $sformatf("config %0d", n), sigs);
   end
 endtask
+
+// Top-off seeds of the fault grading, applied from the seed table to the sample circuit
+task automatic test_topoff();
+  run_cfg_t cfg;
+  logic [63:0] value;
+  logic [63:0] seed;
+  string path;
+  int fd;
+  int unsigned intervals;
+
+  set_watchdog(1_000_000);
+  use_sample = 1'b1;
+  if (!$value$plusargs("seeds=%s", path)) begin
+    check(1'b0, "topoff: no +seeds file");
+    return;
+  end
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    check(1'b0, {"topoff: cannot open ", path});
+    return;
+  end
+
+  // Seed 0 first, then one pattern for each top-off seed
+  cfg = base_cfg(8, 1, 1);
+  cfg.seeds.delete();
+  if (!$value$plusargs("seed0=%h", seed)) seed = 64'hace1246895bd1357;
+  cfg.seeds.push_back(seed);
+  while ($fscanf(fd, "%h", seed) == 1) cfg.seeds.push_back(seed);
+  $fclose(fd);
+  if (cfg.seeds.size() < 2 || cfg.seeds.size() > 33) begin
+    check(1'b0, $sformatf("topoff: %0d seeds read, 1 to 32 top-off seeds expected",
+                          cfg.seeds.size() - 1));
+    return;
+  end
+  cfg.pattern_count = cfg.seeds.size();
+  cfg.seed_count = cfg.seeds.size();
+  cfg.reseed_start = 1;
+  cfg.reseed_period = 1;
+  cfg.mask_sets[0] = '0;
+  cfg.diag_mode = DiagDump;
+  intervals = model::intervals(cfg);
+  $display("topoff: %0d top-off seeds from %s", cfg.seeds.size() - 1, path);
+
+  // Dump one signature per pattern and check each against the scoreboard
+  program_config(cfg);
+  program_tables(cfg);
+  sample_run(cfg, "topoff");
+  for (int unsigned i = 0; i < intervals; i++) begin
+    read_golden(i, value);
+    check(value === u_sb.predicted_signature(i), $sformatf(
+          "topoff: dumped signature %0d 0x%016h, scoreboard 0x%016h", i, value,
+          u_sb.predicted_signature(i)));
+  end
+  $display("MEASURE topoff_seeds_applied %0d", cfg.seeds.size() - 1);
+endtask
