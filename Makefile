@@ -56,11 +56,15 @@ mutants:
 mutants-ci:
 	python3 scripts/mutants.py run --ci
 
+FORMAT_FILES := rtl/*.sv dv/tb/*.sv dv/bfm/*.sv dv/model/*.sv dv/xtb/*.sv dv/unit/*/*.sv
+
 format:
-	verible-verilog-format --inplace rtl/*.sv dv/tb/*.sv dv/bfm/*.sv dv/model/*.sv
+	verible-verilog-format --inplace $(FORMAT_FILES)
 
 format-check:
-	verible-verilog-format --verify rtl/*.sv
+	@status=0; for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "format: $$file"; status=1; }; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

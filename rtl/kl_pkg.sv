@@ -97,12 +97,12 @@ package kl_pkg;
 
   typedef enum logic {
     CaptureStuck = 1'b0,
-    CaptureLoc = 1'b1
+    CaptureLoc   = 1'b1
   } capture_e;
 
   typedef enum logic {
     SeedTable = 1'b0,
-    SeedTap = 1'b1
+    SeedTap   = 1'b1
   } seed_src_e;
 
   typedef enum logic {
@@ -112,68 +112,68 @@ package kl_pkg;
 
   typedef enum logic [1:0] {
     TableGolden = 2'd0,
-    TableSeed = 2'd1,
-    TableMask = 2'd2
+    TableSeed   = 2'd1,
+    TableMask   = 2'd2
   } table_e;
 
   // Run configuration, held stable by kl_regs for the whole run
   typedef struct packed {
-    rate_e                    shift_rate;
-    capture_e                 capture_mode;
-    seed_src_e                seed_source;
-    diag_mode_e               diag_mode;
-    logic [1:0]               se_settle;
-    logic [LenWidth-1:0]      chain_len;
-    logic [PatWidth-1:0]      pattern_count;
-    logic [PatWidth-1:0]      interval_len;
-    logic [PatWidth-1:0]      reseed_start;
-    logic [PatWidth-1:0]      reseed_period;
-    logic [PatWidth-1:0]      seed_count;
-    logic [4:0]               mask_ranges;
-    logic [TimeoutWidth-1:0]  cc_timeout;
-    logic [TimeoutWidth-1:0]  quiesce_timeout;
-    logic [TimeoutWidth-1:0]  reset_timeout;
-    logic [HoldoffWidth-1:0]  holdoff;
+    rate_e                   shift_rate;
+    capture_e                capture_mode;
+    seed_src_e               seed_source;
+    diag_mode_e              diag_mode;
+    logic [1:0]              se_settle;
+    logic [LenWidth-1:0]     chain_len;
+    logic [PatWidth-1:0]     pattern_count;
+    logic [PatWidth-1:0]     interval_len;
+    logic [PatWidth-1:0]     reseed_start;
+    logic [PatWidth-1:0]     reseed_period;
+    logic [PatWidth-1:0]     seed_count;
+    logic [4:0]              mask_ranges;
+    logic [TimeoutWidth-1:0] cc_timeout;
+    logic [TimeoutWidth-1:0] quiesce_timeout;
+    logic [TimeoutWidth-1:0] reset_timeout;
+    logic [HoldoffWidth-1:0] holdoff;
   } kl_cfg_t;
 
   // Tag that travels with each unload sample
   typedef struct packed {
-    logic                  valid;
-    logic                  pat_last;
-    logic                  intv_last;
-    logic                  run_last;
-    logic [IntvWidth-1:0]  interval;
+    logic                 valid;
+    logic                 pat_last;
+    logic                 intv_last;
+    logic                 run_last;
+    logic [IntvWidth-1:0] interval;
   } kl_tag_t;
 
   // Pattern boundary event from kl_seq
   typedef struct packed {
-    logic                 valid;
-    logic                 first;
-    logic                 reseed;
-    logic                 unload_valid;
-    logic [PatWidth-1:0]  unload_pattern;
+    logic                valid;
+    logic                first;
+    logic                reseed;
+    logic                unload_valid;
+    logic [PatWidth-1:0] unload_pattern;
   } kl_event_t;
 
   // Interval signature from kl_sig to kl_diag
   typedef struct packed {
-    logic                  valid;
-    logic                  run_last;
-    logic [IntvWidth-1:0]  interval;
-    logic [SigWidth-1:0]   signature;
+    logic                 valid;
+    logic                 run_last;
+    logic [IntvWidth-1:0] interval;
+    logic [SigWidth-1:0]  signature;
   } kl_sig_t;
 
   // Table window request from kl_regs to the owning unit
   typedef struct packed {
-    logic                       req;
-    logic                       write;
-    logic [TableAddrWidth-1:0]  addr;
-    logic [31:0]                wdata;
-    logic [3:0]                 strb;
+    logic                      req;
+    logic                      write;
+    logic [TableAddrWidth-1:0] addr;
+    logic [31:0]               wdata;
+    logic [3:0]                strb;
   } kl_tbl_req_t;
 
   typedef struct packed {
-    logic         ack;
-    logic [31:0]  rdata;
+    logic        ack;
+    logic [31:0] rdata;
   } kl_tbl_rsp_t;
 
   // Abort sources, recorded in STATUS
@@ -193,18 +193,18 @@ package kl_pkg;
 
   // Diagnosis results
   typedef struct packed {
-    logic [MaxIntervals-1:0]  fail_map;
-    logic                     first_fail_valid;
-    logic [IntvWidth-1:0]     first_fail;
-    logic [SigWidth-1:0]      last_signature;
+    logic [MaxIntervals-1:0] fail_map;
+    logic                    first_fail_valid;
+    logic [IntvWidth-1:0]    first_fail;
+    logic [SigWidth-1:0]     last_signature;
   } kl_diag_status_t;
 
   // Run phases shown in STATUS
   typedef enum logic [1:0] {
-    PhaseIdle = 2'd0,
+    PhaseIdle  = 2'd0,
     PhaseEntry = 2'd1,
-    PhaseScan = 2'd2,
-    PhaseExit = 2'd3
+    PhaseScan  = 2'd2,
+    PhaseExit  = 2'd3
   } phase_e;
 
 endpackage

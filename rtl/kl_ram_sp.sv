@@ -1,36 +1,36 @@
 // Single-port RAM wrapper
 
 module kl_ram_sp #(
-  parameter int unsigned Words = 128,
-  parameter int unsigned DataWidth = 64,
-  parameter int unsigned AddrWidth = $clog2(Words)
+    parameter int unsigned Words = 128,
+    parameter int unsigned DataWidth = 64,
+    parameter int unsigned AddrWidth = $clog2(Words)
 ) (
-  input  logic                 clk_i,
-  input  logic                 req_i,
-  input  logic                 write_i,
-  input  logic [AddrWidth-1:0] addr_i,
-  input  logic [DataWidth-1:0] wdata_i,
-  output logic [DataWidth-1:0] rdata_o
+    input  logic                 clk_i,
+    input  logic                 req_i,
+    input  logic                 write_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [DataWidth-1:0] wdata_i,
+    output logic [DataWidth-1:0] rdata_o
 );
 
   // Pick the ASAP7 macro by geometry
   if (Words == 128 && DataWidth == 64) begin : gen_128x64
     fakeram7_128x64 u_macro (
-      .clk     (clk_i),
-      .ce_in   (req_i),
-      .we_in   (write_i),
-      .addr_in (addr_i),
-      .wd_in   (wdata_i),
-      .rd_out  (rdata_o)
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (write_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
     );
   end else if (Words == 64 && DataWidth == 256) begin : gen_64x256
     fakeram7_64x256 u_macro (
-      .clk     (clk_i),
-      .ce_in   (req_i),
-      .we_in   (write_i),
-      .addr_in (addr_i),
-      .wd_in   (wdata_i),
-      .rd_out  (rdata_o)
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (write_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
     );
   end else begin : gen_unsupported
     $error("kl_ram_sp: no macro for this geometry");

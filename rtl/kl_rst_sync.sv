@@ -1,9 +1,9 @@
 // Reset synchronizer
 
 module kl_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic meta_q;

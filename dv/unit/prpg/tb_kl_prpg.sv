@@ -67,8 +67,8 @@ module tb_kl_prpg;
   function automatic logic [NumChains-1:0] phase(input logic [PrpgWidth-1:0] state);
     logic [NumChains-1:0] value;
     for (int c = 0; c < NumChains; c++) begin
-      value[c] = state[kl_tables_pkg::phase_tap(c, 0)] ^ state[kl_tables_pkg::phase_tap(c, 1)]
-                 ^ state[kl_tables_pkg::phase_tap(c, 2)];
+      value[c] = state[kl_tables_pkg::phase_tap(c, 0)] ^ state[kl_tables_pkg::phase_tap(c, 1)] ^
+          state[kl_tables_pkg::phase_tap(c, 2)];
     end
     return value;
   endfunction
