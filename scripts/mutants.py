@@ -223,8 +223,7 @@ def run_row(row):
 def run(ci_only):
     rows = read_table()
     if not rows:
-        log("no mutant table; nothing to run")
-        print("0 passed, 1 failed")
+        log("no mutant table, so the mutant run fails")
         return 1
     if ci_only:
         enabled = set()
@@ -254,7 +253,7 @@ def run(ci_only):
         log(f"left out of the count, does not build or its line is gone: {mutant}")
     for mutant in survived:
         log(f"not killed: {mutant}")
-    print(f"{killed} passed, {len(survived)} failed")
+    print(f"mutants: {killed} killed or waived, {len(survived)} survived, {len(excluded)} left out")
     return 0 if not survived else 1
 
 
