@@ -34,8 +34,9 @@ def verilator_build():
     ]
     log("building the top-level testbench")
     start = time.time()
+    # Verilator makes the object folder but not its parents
+    os.makedirs(TB_OBJ, exist_ok=True)
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    os.makedirs(os.path.dirname(TB_OBJ), exist_ok=True)
     with open(os.path.join(BUILD, "tb", "build.log"), "w", encoding="utf-8") as handle:
         handle.write(result.stdout)
         handle.write(result.stderr)
