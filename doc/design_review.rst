@@ -1,0 +1,124 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. Each finding below was shown with a failing
+case, and the plan was fixed before the RTL was written. A second reading of
+the plan added the three SR rows. The last column names the test or run that
+covers the finding today; "not covered yet" means the fix is in the
+specification and the RTL but no test exercises it, and those rows also stand
+in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - After a passing run the block requests a partition reset, the SoC
+       asserts ``part_reset_i`` before ``part_rst_ack_i``, and the run ends
+       as an abort. Every APB or TAP abort also records a partition reset.
+     - high
+     - ``part_reset_i`` is an abort source only from the rise of
+       ``quiesce_req_o`` until ``part_rst_req_o`` rises.
+     - top test ``part_reset_answer`` (a passing run whose partition asserts ``part_reset_i`` in answer to the request ends as passed), ``abort_apb`` (only ABORT_APB recorded), ``abort_part_pair`` (ABORT_PART during a pulse pair); unit bench ``unit_part``
+   * - DR-2
+     - A partition that takes 2,000 cycles to quiesce is aborted at cycle
+       100. It is either reset while its bus is busy, or a late acknowledge
+       is taken by the next start.
+     - high
+     - An abort before scan mode holds the quiesce request until the
+       acknowledge or its timeout and releases without a reset request. The
+       request rises only with the acknowledge low.
+     - top tests ``abort_apb`` (aborts in entry, shift, capture and exit) and ``quiesce_timeout``; unit bench ``unit_part`` (abort in every phase, a quiesce timeout with a late acknowledge and a restart)
+   * - DR-3
+     - A TAP read followed by the shortest legal rescan captures the previous
+       command's result with nothing to mark it stale.
+     - high
+     - Every capture carries a pending bit and the last finished result. A
+       seed in flight counts toward the FIFO level. The specification gives
+       the Run-Test/Idle cycles a result needs.
+     - top test ``tap_access`` (shortest legal rescan, PENDING) and unit bench ``unit_regs`` (back-to-back TAP accesses with the arbiter busy)
+   * - DR-4
+     - With one TAP seed per pattern and a one-deep seed slot, every pattern
+       of a deterministic run stalls for a 68-TCK seed scan.
+     - high
+     - A 64-entry TAP seed FIFO in the upper half of the seed macro, preloaded
+       before start and topped up during the run.
+     - top test ``tap_deterministic`` (32 preloaded seeds at L + 4 per pattern, then a run with more seeds than preloaded); unit bench ``unit_prpg`` (a FIFO that drains and waits)
+   * - DR-5
+     - A TAP seed left in the slot by an abort becomes seed 0 of the next run,
+       and every later pattern runs one seed off.
+     - medium
+     - The FIFO is emptied at run end, at an abort and at a core reset.
+     - unit bench ``unit_prpg`` (an abort empties the FIFO, a seed pushed while idle survives) and top test ``restart_after_abort``
+   * - DR-6
+     - A TCK reset between the core's acceptance of a seed and the return of
+       the acknowledge leaves the tester unable to tell whether the seed
+       arrived.
+     - medium
+     - Core-domain counters of accepted commands and seeds, returned in every
+       capture.
+     - top test ``tap_reset_seed`` (TCK reset at each phase of a seed transfer, the tester resuming from the counters) and unit bench ``unit_regs`` (counters and PENDING through core-only and TCK-only resets)
+   * - DR-7
+     - RESEED_START = 0 with SEED_COUNT = 33 puts two seeds on pattern 0, and
+       a seed due at pattern P makes the final unload wait forever.
+     - medium
+     - RESEED_START = 0 with more than one seed is an illegal configuration,
+       and a reseed point at pattern P or later is never taken.
+     - top tests ``illegal_config`` and ``seed_schedule`` (both configurations), unit bench ``unit_seq`` (reseed at P)
+   * - DR-8
+     - A clock controller that drops its acknowledge two cycles after the
+       request falls ends the next capture of an L = 1, full-rate
+       launch-on-capture run with no pulse.
+     - medium
+     - Four-phase handshake: a request rises only after the acknowledge has
+       been seen low, under the same timeout.
+     - top test ``slow_ack`` (acknowledge falling late at L = 1, full rate, signatures checked) and unit bench ``unit_seq``
+   * - DR-9
+     - The cell split of the plan undercounts the mask unit, and a dense GLFSR
+       feedback polynomial adds about 2,000 XORs.
+     - medium
+     - Mask banks load through clock gates, and the table generator picks a
+       sparse primitive feedback polynomial (288 XORs in the update).
+     - ``make synth`` (11,255 cells flat, see the README) and the table generator's report of 288 XORs
+   * - DR-10
+     - Cubes of 50 care bits are unsolvable for a 3-tap phase shifter 2 to 4%
+       of the time, and a 25-bit comparator alone needs 26 of the 32 seeds.
+     - medium
+     - About 32 linear conditions per seed, linear Boolean-difference
+       conditions passed to the solver as GF(2) equations, and comparators
+       sized to fit 32 seeds.
+     - ``make grade`` (care bits per cube, solve failures, seeds used; see doc/fault_grading.rst)
+   * - DR-11
+     - 200 patched-netlist builds, a 16.65-million-cycle key-on run and one
+       miter per undetectable fault do not fit the ten-minute CI.
+     - medium
+     - The fault grading, the verdict runs and the miters have their own make
+       target. The key-on run uses ring-buffer chain models in Verilator.
+     - ``make grade`` prints its runtime; the key-on run ``measure_keyon`` runs in Verilator with ring chains
+   * - SR-1
+     - A manufacturing set of 1,000 patterns with a TAP seed each needs
+       SEED_COUNT = 1,000, which the 64-seed limit refused.
+     - medium
+     - In deterministic mode SEED_COUNT may be 1 to 2^20. The limit of 64
+       applies only to the seed table.
+     - unit bench ``unit_regs`` (SEED_COUNT up to 2^20 legal in deterministic mode, above 64 refused in table mode); no top-level run uses more than 64 TAP seeds yet
+   * - SR-2
+     - A TCK reset asynchronously clears the core half of the crossing while
+       the FIFO pointers it feeds keep running, so a seed can be half written.
+     - medium
+     - Each half of the crossing is reset only by its own domain. The other
+       domain's reset arrives as a synchronized clear between commands.
+     - unit bench ``unit_regs`` (core reset alone and TCK reset alone in mid-traffic)
+   * - SR-3
+     - After a quiesce timeout a late acknowledge still in flight is taken as
+       the answer to the next start's request.
+     - medium
+     - HOLDOFF cycles must pass after the request falls, and the acknowledge
+       must be seen low, before the request rises again.
+     - unit bench ``unit_part`` (holdoff with a late acknowledge and an immediate restart) and top test ``quiesce_timeout``
