@@ -9,7 +9,7 @@ MODELS_F := dv/models.f
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_lint.vlt
 
-.PHONY: all ci lint test elab synth grade mutants mutants-ci tables format format-check clean
+.PHONY: all ci lint test elab synth pnr grade mutants mutants-ci tables format format-check clean
 
 all: lint test elab
 
@@ -44,6 +44,10 @@ elab:
 # ASAP7 synthesis with the stock OpenROAD flow
 synth:
 	bash syn/run_synth.sh
+
+# Layout of the whole block with the stock flow, outside CI
+pnr:
+	bash syn/run_pnr.sh
 
 # Fault grading of the sample circuit, outside the ten-minute CI
 grade:

@@ -73,6 +73,19 @@ foreach inst [$block getInsts] {
 puts $out [format "instances %d" $cells]
 puts $out [format "design_area %s" [sta::format_area [rsz::design_area] 0]]
 puts $out [format "utilization %.1f" [expr {100.0 * [rsz::utilization]}]]
+
+# Count signal nets with two or more pins and no routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] != "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] == "NULL"} {
+    incr unrouted
+  }
+}
+puts $out [format "unrouted_nets %d" $unrouted]
 close $out
 
 # Append the worst paths for reading

@@ -18,7 +18,7 @@ export TMPDIR=/tmp
 export NUM_CORES="${NUM_CORES:-$(nproc)}"
 
 make_args=(-f "${FLOW_HOME}/Makefile" "DESIGN_CONFIG=${root}/syn/config.mk"
-  "KL_TOP=${top}" SYNTH_HIERARCHICAL=0 "KL_PNR=1")
+  "KL_TOP=${top}" SYNTH_HIERARCHICAL=0)
 
 # Start from an empty folder, because make does not see changes to config.mk
 rm -rf "${build}"
@@ -43,9 +43,7 @@ results="${build}/results/asap7/${top}/base"
 reports="${build}/reports/asap7/${top}/base"
 logs="${build}/logs/asap7/${top}/base"
 echo "run_pnr.sh: sign-off timing of the routed design"
-if ! make "${make_args[@]}" "KL_PNR_REPORT=${reports}/kl_pnr_timing.rpt" \
-  "KL_PNR_ODB=${results}/6_final.odb" "KL_PNR_SDC=${results}/6_final.sdc" \
-  "SCRIPTS_DIR=${FLOW_HOME}/scripts" \
+if ! KL_PNR_REPORT="${reports}/kl_pnr_timing.rpt" make "${make_args[@]}" \
   run RUN_SCRIPT="${root}/syn/pnr_timing.tcl" > "${build}/signoff.log" 2>&1; then
   tail -40 "${build}/signoff.log"
   echo "run_pnr.sh: sign-off timing failed, see signoff.log in the build folder"

@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+"""Sign-off figures of a Konya-LBIST layout run."""
+
+import argparse
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CLOCKS = ("core_clk", "tck")
+
+
+def log(msg):
+    print(f"pnr_report.py: {msg}", flush=True)
+
+
+def read_timing(path):
+    """Parse the summary lines written by syn/pnr_timing.tcl."""
+    figures = {"slack": {}, "gate": {}}
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, start=1):
+            words = line.split()
+            if not words:
+                continue
+            # The summary ends where the path reports begin
+            if words[0] in ("Startpoint:", "No"):
+                break
+            if words[0] == "slack" and len(words) == 5:
+                value = None if words[4] == "none" else float(words[4])
+                figures["slack"][(words[1], words[2], words[3])] = value
+            elif words[0] == "gate_enable_slack" and len(words) == 4:
+                figures["gate"][(words[1], words[2])] = float(words[3])
+            elif words[0] in ("parasitics",) and len(words) == 2:
+                figures[words[0]] = words[1]
+            elif words[0] in ("clock_gates", "instances", "unrouted_nets") and len(words) == 2:
+                figures[words[0]] = int(words[1])
+            elif words[0] in ("design_area", "utilization") and len(words) == 2:
+                figures[words[0]] = float(words[1])
+            else:
+                raise ValueError(f"{path}:{number}: cannot parse '{line.strip()}'")
+    return figures
+
+
+def count_drc(path):
+    """Count the violations in the detailed router's DRC report."""
+    count = 0
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            if re.match(r"\s*violation type:", line):
+                count += 1
+    return count
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--results", required=True)
+    args = parser.parse_args()
+
+    # Check that every input exists
+    timing_path = os.path.join(args.reports, "kl_pnr_timing.rpt")
+    drc_path = os.path.join(args.reports, "5_route_drc.rpt")
+    final_odb = os.path.join(args.results, "6_final.odb")
+    missing = [p for p in (timing_path, drc_path, final_odb) if not os.path.exists(p)]
+    if missing:
+        for path in missing:
+            log(f"missing {os.path.basename(path)}")
+        return 1
+
+    try:
+        figures = read_timing(timing_path)
+    except ValueError as error:
+        log(str(error))
+        return 1
+    required = ["parasitics", "instances", "design_area", "utilization", "unrouted_nets",
+                "clock_gates"]
+    absent = [name for name in required if name not in figures]
+    for corner in CORNERS:
+        for clock in CLOCKS:
+            for kind in ("setup", "hold"):
+                if (kind, corner, clock) not in figures["slack"]:
+                    absent.append(f"{kind} slack {corner} {clock}")
+    if absent:
+        log("timing summary lacks: " + ", ".join(absent))
+        return 1
+    drc = count_drc(drc_path)
+
+    # Print the figures
+    print(f"Cells (without fill and tap cells): {figures['instances']}")
+    print(f"Standard-cell and macro area: {figures['design_area']:.0f} um^2")
+    print(f"Utilization: {figures['utilization']:.1f} %")
+    print(f"Parasitics: {figures['parasitics']}")
+    print(f"{'Check':<8} {'Corner':<7} {'Clock':<9} {'Worst slack (ps)':>17}")
+    failed = []
+    for kind in ("setup", "hold"):
+        for corner in CORNERS:
+            for clock in CLOCKS:
+                value = figures["slack"][(kind, corner, clock)]
+                shown = "no path" if value is None else f"{value:.1f}"
+                print(f"{kind:<8} {corner:<7} {clock:<9} {shown:>17}")
+                if value is not None and value < 0:
+                    failed.append(f"{kind} {corner} {clock}")
+    print(f"Clock gates: {figures['clock_gates']}")
+    for (kind, corner), value in sorted(figures["gate"].items()):
+        check = "setup" if kind == "max" else "hold"
+        print(f"Clock-gate enable {check} slack at {corner}: {value:.1f} ps")
+        if value < 0:
+            failed.append(f"clock-gate enable {check} {corner}")
+    if figures["clock_gates"] and not figures["gate"]:
+        failed.append("no clock-gate enable path was timed")
+    print(f"Router DRC violations: {drc}")
+    print(f"Unrouted nets: {figures['unrouted_nets']}")
+    if drc:
+        failed.append("router DRC violations")
+    if figures["unrouted_nets"]:
+        failed.append("unrouted nets")
+    if figures["slack"][("setup", "WC", "core_clk")] is None:
+        failed.append("no core_clk setup path timed")
+
+    if failed:
+        log("FAILED: " + ", ".join(failed))
+        return 1
+    log("passed: every net routed, no router DRC violation, no negative slack")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
