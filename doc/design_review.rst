@@ -122,3 +122,18 @@ in the README known issues.
      - HOLDOFF cycles must pass after the request falls, and the acknowledge
        must be seen low, before the request rises again.
      - unit bench ``unit_part`` (holdoff with a late acknowledge and an immediate restart) and top test ``quiesce_timeout``
+   * - LR-1
+     - The first layout of the whole block stops in clock tree synthesis.
+       The synchronous inputs arrive 118 ps after the clock edge at their
+       minimum delay, the clock reaches the flops behind them 190 to 380 ps
+       after the port, and 941 endpoints (all 400 chain outputs,
+       the APB request and the acknowledges) miss hold. Hold repair runs
+       out of buffers at 2,922.
+     - high
+     - Every synchronous core input is registered on the falling edge of
+       ``clk_i`` in ``kl_input_stage`` before any logic reads it, which gives
+       half a cycle of hold margin and keeps the cycle behaviour at the
+       ports. ``part_reset_i`` is asynchronous and is false-pathed into its
+       synchronizer.
+     - ``make pnr`` (hold slack per corner); the whole regression, unchanged
+       with the stage in place, and the stage's own settle assertions

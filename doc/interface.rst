@@ -29,7 +29,14 @@ Ports
 -----
 
 All ports except the TAP group and ``tck_i``/``trst_ni`` belong to ``clk_i``.
-Outputs are driven from flops unless noted.
+Outputs are driven from flops unless noted. The synchronous core inputs
+(the APB4 request, ``cc_ack_i``, ``quiesce_ack_i``, ``part_rst_ack_i`` and
+``scan_out_i``) are registered on the falling edge of ``clk_i`` before any
+logic reads them, which gives them half a cycle of hold margin against the
+clock insertion delay inside the block. Each of them must therefore settle
+within half a cycle of the rising edge that launches it. The block then
+treats it as the value of that cycle, exactly as if it were read at the next
+rising edge. ``part_reset_i`` is asynchronous and passes a synchronizer.
 
 .. list-table::
    :header-rows: 1
@@ -157,7 +164,7 @@ Outputs are driven from flops unless noted.
    * - ``part_reset_i``
      - in
      - 1
-     - Partition reset is asserted by the SoC
+     - Partition reset is asserted by the SoC, asynchronous
    * - ``irq_o``
      - out
      - 1

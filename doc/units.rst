@@ -2,7 +2,9 @@ Konya-LBIST unit interfaces
 ===========================
 
 The block is seven units joined in ``kl_top``, which holds only the two reset
-synchronizers and wiring. Types come from ``kl_pkg`` and constant tables from
+synchronizers, the falling-edge input stage ``kl_input_stage`` and wiring.
+The units see the synchronous core inputs through that stage, one half cycle
+after the ports, and otherwise exactly as at the ports. Types come from ``kl_pkg`` and constant tables from
 ``kl_tables_pkg``. This page gives the signals between the units and the
 timing that each side may rely on. The behaviour at the block's ports is in
 the interface specification.

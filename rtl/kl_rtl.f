@@ -12,6 +12,7 @@ rtl/kl_regs_apb.sv
 rtl/kl_regs_file.sv
 rtl/kl_cmd_cdc.sv
 rtl/kl_tdr.sv
+rtl/kl_input_stage.sv
 rtl/kl_regs.sv
 rtl/kl_part.sv
 rtl/kl_seq.sv

@@ -90,6 +90,18 @@ module kl_top
   logic                                 diag_fail;
   kl_diag_status_t                      diag_status;
 
+  // Inputs taken on the falling edge
+  logic                                 psel;
+  logic                                 penable;
+  logic                                 pwrite;
+  logic            [  ApbAddrWidth-1:0] paddr;
+  logic            [  ApbDataWidth-1:0] pwdata;
+  logic            [ApbDataWidth/8-1:0] pstrb;
+  logic                                 cc_ack;
+  logic                                 quiesce_ack;
+  logic                                 part_rst_ack;
+  logic            [     NumChains-1:0] scan_out;
+
   // Tables and TAP seeds
   kl_tbl_req_t                          seed_tbl_req;
   kl_tbl_rsp_t                          seed_tbl_rsp;
@@ -115,17 +127,42 @@ module kl_top
       .rst_no(tck_rst_n)
   );
 
+  kl_input_stage u_input_stage (
+      .clk_i         (clk_i),
+      .rst_ni        (core_rst_n),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .psel_o        (psel),
+      .penable_o     (penable),
+      .pwrite_o      (pwrite),
+      .paddr_o       (paddr),
+      .pwdata_o      (pwdata),
+      .pstrb_o       (pstrb),
+      .cc_ack_i      (cc_ack_i),
+      .quiesce_ack_i (quiesce_ack_i),
+      .part_rst_ack_i(part_rst_ack_i),
+      .cc_ack_o      (cc_ack),
+      .quiesce_ack_o (quiesce_ack),
+      .part_rst_ack_o(part_rst_ack),
+      .scan_out_i    (scan_out_i),
+      .scan_out_o    (scan_out)
+  );
+
   kl_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (core_rst_n),
       .tck_i            (tck_i),
       .trst_ni          (tck_rst_n),
-      .psel_i           (psel_i),
-      .penable_i        (penable_i),
-      .pwrite_i         (pwrite_i),
-      .paddr_i          (paddr_i),
-      .pwdata_i         (pwdata_i),
-      .pstrb_i          (pstrb_i),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
       .pprot_i          (pprot_i),
       .prdata_o         (prdata_o),
       .pready_o         (pready_o),
@@ -175,11 +212,11 @@ module kl_top
       .seq_done_i       (seq_done),
       .seq_idle_i       (seq_idle),
       .quiesce_req_o    (quiesce_req_o),
-      .quiesce_ack_i    (quiesce_ack_i),
+      .quiesce_ack_i    (quiesce_ack),
       .iso_en_o         (iso_en_o),
       .scan_mode_o      (scan_mode_o),
       .part_rst_req_o   (part_rst_req_o),
-      .part_rst_ack_i   (part_rst_ack_i),
+      .part_rst_ack_i   (part_rst_ack),
       .part_reset_i     (part_reset_i),
       .scan_ready_o     (scan_ready),
       .busy_o           (part_busy),
@@ -201,7 +238,7 @@ module kl_top
       .scan_shift_en_o(scan_shift_en_o),
       .cc_req_o       (cc_req_o),
       .cc_loc_o       (cc_loc_o),
-      .cc_ack_i       (cc_ack_i),
+      .cc_ack_i       (cc_ack),
       .shift_o        (shift),
       .tag_o          (seq_tag),
       .event_o        (seq_event),
@@ -243,7 +280,7 @@ module kl_top
       .shift_i   (shift),
       .tag_i     (seq_tag),
       .event_i   (seq_event),
-      .scan_out_i(scan_out_i),
+      .scan_out_i(scan_out),
       .ready_o   (mask_ready),
       .masked_o  (masked),
       .tag_o     (masked_tag),

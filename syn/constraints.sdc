@@ -86,6 +86,10 @@ foreach name {rst_ni trst_ni} {
   }
 }
 
+# part_reset_i is asynchronous and enters a kl_sync synchronizer, so its
+# timing to the first synchronizer flop is not checked.
+set_false_path -from [get_ports -quiet part_reset_i]
+
 # Before placement the synchronized resets still drive every flop without a
 # buffer tree, so their recovery and removal checks mean nothing yet. Runs
 # that stop at the floorplan set KL_PRE_PLACEMENT=1 to time data pins only.

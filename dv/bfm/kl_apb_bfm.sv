@@ -39,6 +39,10 @@ module kl_apb_bfm
   // Edges seen since the core reset was released
   int unsigned release_edges = 0;
 
+  // Time of the last rising edge
+  time edge_time = 0;
+  always @(posedge clk_i) edge_time = $time;
+
   initial begin
     psel_o = 1'b0;
     penable_o = 1'b0;
@@ -92,9 +96,17 @@ module kl_apb_bfm
   // One transfer with random idle cycles ahead of it
   task automatic drive(input request_t req, output data_t rdata, output logic slverr);
     int unsigned waits;
+    int unsigned idle;
     bit exempt;
 
-    repeat ($urandom_range(idle_max, 0)) @(posedge clk_i);
+    idle = $urandom_range(idle_max, 0);
+    repeat (idle) @(posedge clk_i);
+
+    // Start on a clock edge, because a request can arrive at any time and the
+    // block takes its inputs on the falling edge
+    if (idle == 0 && $time - edge_time > DriveDelay) begin
+      @(posedge clk_i);
+    end
 
     // Setup phase, driven a little after the edge to stay clear of the sampling
     #(DriveDelay);

@@ -225,19 +225,21 @@ module kl_xtb;
     end
   end
 
-  // One APB transfer, driven on the falling edge and sampled on the rising edge
+  // One APB transfer, driven just after the rising edge that it follows
   task automatic apb_access(input logic write, input logic [ApbAddrWidth-1:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata,
                             output logic error);
     int unsigned waits = 0;
-    @(negedge clk);
+    @(posedge clk);
+    #0.2;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
     pwdata = write ? wdata : '0;
     pstrb = write ? 4'hF : 4'h0;
-    @(negedge clk);
+    @(posedge clk);
+    #0.2;
     penable = 1'b1;
     forever begin
       @(posedge clk);
@@ -253,7 +255,7 @@ module kl_xtb;
     end
     rdata = prdata;
     error = pslverr;
-    @(negedge clk);
+    #0.2;
     psel = 1'b0;
     penable = 1'b0;
   endtask
