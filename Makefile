@@ -9,7 +9,7 @@ MODELS_F := dv/models.f
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_lint.vlt
 
-.PHONY: all ci lint test elab synth grade mutants mutants-ci tables format format-check clean
+.PHONY: all ci lint test elab synth gls grade mutants mutants-ci tables format format-check clean
 
 all: lint test elab
 
@@ -45,6 +45,10 @@ elab:
 synth:
 	bash syn/run_synth.sh
 
+# Smoke test and reset from X on the flat netlist, outside the ten-minute CI
+gls:
+	bash dv/gls/run.sh
+
 # Fault grading of the sample circuit, outside the ten-minute CI
 grade:
 	bash dv/grade/run_grade.sh
@@ -56,7 +60,7 @@ mutants:
 mutants-ci:
 	python3 scripts/mutants.py run --ci
 
-FORMAT_FILES := rtl/*.sv dv/tb/*.sv dv/bfm/*.sv dv/model/*.sv dv/xtb/*.sv dv/unit/*/*.sv
+FORMAT_FILES := rtl/*.sv dv/tb/*.sv dv/bfm/*.sv dv/model/*.sv dv/xtb/*.sv dv/unit/*/*.sv dv/gls/*.sv
 
 format:
 	verible-verilog-format --inplace $(FORMAT_FILES)
