@@ -202,3 +202,112 @@ not depend on the design.
    * - Scoreboard
      - Clean run, unload error confined to its interval, load error, early
        end, extra shifts, ``scan_en_o`` low, FIFO seeds with a blocking mask
+
+Gate-level runs
+---------------
+
+``make gls`` runs the flat netlist of ``kl_top`` from ``make synth``
+(``build/syn/kl_top_flat/results/asap7/kl_top/base/1_2_yosys.v``) in two
+simulators. It runs ``make synth`` first when the netlist is missing or when a
+file in ``rtl/`` or ``syn/config.mk`` is newer than the netlist. The target is
+not part of ``make ci``, because it takes about 9 minutes without a netlist
+and 3 to 5 minutes on a new netlist, with two build jobs on a shared machine.
+A rerun on the same netlist reuses the Verilator build and takes seconds. You
+can limit the cores of the synthesis with ``NUM_CORES=2 make gls`` and those
+of the Verilator build with ``KL_JOBS`` (2 by default).
+
+Smoke test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench is built with Verilator on the netlist instead of
+``rtl/``, and runs the ``smoke`` test from a random initial state
+(``--x-initial unique`` and ``+verilator+rand+reset+2``). Only the packages of
+``rtl/kl_rtl.f`` are compiled with it, because the testbench imports them. The
+testbench reaches the block through its ports only, so it builds on the
+netlist unchanged, with its own fakeram7 models from ``dv/models.f``.
+
+The combinational cells come from the PDK models in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The flops and the clock gate
+come from ``dv/gls/kl_gls_cells.v`` instead, because Verilator evaluates the
+sequential UDP tables of the PDK models so that a flop can take the value that
+the flop before it gets on the same edge. This happens in a chain of
+DFFASRHQNx1 and between a flop behind an ICGx1 and a flop on ``clk_i``, and
+``smoke`` fails with the PDK flops. The script stops when the netlist contains
+a sequential cell that ``kl_gls_cells.v`` does not model.
+
+Reset from X
+~~~~~~~~~~~~
+
+The harness ``kl_gls_xtb`` in ``dv/gls`` runs the netlist in Icarus with every
+PDK model, the sequential ones included, and the fakeram7 models. Nothing has
+an initial value, so every flop starts at X. The harness holds all inputs
+idle, runs both clocks, leaves both resets at X for 4 core cycles, asserts
+them for 40 core cycles and then releases them together. It connects
+``kl_top`` with ``.*``, so a new input port of the netlist stops the build
+until the harness has a signal of that name (``test_en_i`` is tied low
+already).
+
+Each output is printed at every point below, and a check fails on X, Z or a
+value other than the expected one. The control outputs are ``pready_o``,
+``pslverr_o``, ``scan_en_o``, ``scan_shift_en_o``, ``scan_mode_o``,
+``cc_req_o``, ``cc_loc_o``, ``quiesce_req_o``, ``iso_en_o``,
+``part_rst_req_o``, ``irq_o``, ``bist_done_o`` and ``bist_fail_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Outputs
+     - Expected
+   * - Reset asserted, 0.5 ns later and before a clock edge
+     - Control outputs
+     - 0, ``pslverr_o`` known
+   * - Reset held for 40 core cycles
+     - Control outputs, ``scan_in_o``, ``prdata_o``
+     - 0, ``pslverr_o`` known
+   * - 8 TCK cycles after the release
+     - Control outputs, ``scan_in_o``, ``prdata_o``
+     - 0
+   * - APB reads of ID and STATUS
+     - Read data, ``pslverr_o``
+     - 0x4B4C0100 and 0, no error
+   * - After the reads
+     - ``prdata_o``, control outputs
+     - 0
+
+``tdo_o`` is printed but not checked, because it shows bit 0 of a TDR shift
+register, which is not reset. The harness also prints how many control
+outputs are unknown before the reset (11 of 13 in the run below), which shows
+that the run starts from X. It ends with ``gls_xtb: N passed, M failed``, and a run without that
+line fails.
+
+Results
+~~~~~~~
+
+``make gls`` fails when a step cannot run: a missing tool or cell model, a
+synthesis that leaves no netlist, a build error, a time-out (1,500 s for
+``smoke``, 300 s for the harness) or a run that ends without its summary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - ``make synth``, hierarchical and flat
+     - Flat netlist written
+     - 225 s
+   * - ``smoke`` on the netlist, Verilator
+     - TEST PASSED, run ended after 200 cycles
+     - 160 s to 296 s to build, under 1 s to run
+   * - Reset from X, Icarus
+     - 59 passed, 0 failed
+     - 3 s
+
+Note that these runs leave some things unchecked. Both simulators run at zero
+delay and ignore the specify blocks, and no SDF is annotated, so timing is
+checked by the static timing of ``make synth`` only. The netlist carries none
+of the RTL assertions, so only the checks of the testbench, the scoreboard and
+the BFMs apply. Only ``smoke`` runs on the netlist, and the signature script
+is not run on its streams. In Verilator the flops and the clock gate are the
+models of ``dv/gls``, not those of the PDK.
