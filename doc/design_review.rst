@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below was shown with a failing
 case, and the plan was fixed before the RTL was written. A second reading of
-the plan added the three SR rows. The last column names the test or run that
+the plan added the three SR rows. DR-12 was found in the RTL later and fixed
+there. The last column names the test or run that
 covers the finding today; "not covered yet" means the fix is in the
 specification and the RTL but no test exercises it, and those rows also stand
 in the README known issues.
@@ -122,3 +123,17 @@ in the README known issues.
      - HOLDOFF cycles must pass after the request falls, and the acknowledge
        must be seen low, before the request rises again.
      - unit bench ``unit_part`` (holdoff with a late acknowledge and an immediate restart) and top test ``quiesce_timeout``
+   * - DR-12
+     - A partition holds ``quiesce_ack_i`` high through START. The block
+       waits in the holdoff for the acknowledge to fall, with no timeout, and
+       the run stays busy with no error until software aborts it.
+     - high
+     - The wait before the request counts consecutive high samples of the
+       acknowledge and ends the run with QUIESCE_TIMEOUT after
+       QUIESCE_TIMEOUT of them, without raising the request or asking for a
+       reset. BUSY falls QUIESCE_TIMEOUT + 1 cycles after the APB write
+       of START completes.
+     - unit bench ``unit_part`` (acknowledge held high at start, the bound
+       at two timeouts, an abort on the last sample, a clean run once the
+       acknowledge falls) and top test ``quiesce_timeout`` (the bound
+       measured from the APB write of START)

@@ -874,6 +874,21 @@ STATUS.QUIESCE_TIMEOUT and IRQ_STATUS.ERROR, and ends the run without a reset
 request. HOLDOFF must cover the longest time between the fall of
 ``quiesce_req_o`` and the last change of ``quiesce_ack_i`` that it can cause.
 
+The wait before the request is bounded as well. If ``quiesce_ack_i`` is
+sampled high on QUIESCE_TIMEOUT consecutive rising edges of ``clk_i`` while
+the block waits to raise ``quiesce_req_o``, the run ends with
+STATUS.QUIESCE_TIMEOUT, IRQ_STATUS.ERROR and DONE. ``quiesce_req_o`` never
+rises in that run, and no reset is requested. A low sample restarts the
+count. An abort accepted before the edge that takes the last of those samples
+ends the run without QUIESCE_TIMEOUT.
+
+The count starts on the first edge after the one that completes the APB write
+of START. When the acknowledge is high from START on, BUSY falls and DONE
+rises on the edge QUIESCE_TIMEOUT + 1 cycles after the edge that completes
+the write. A START written through the TAP takes effect on the edge at which
+the core domain executes it, and BUSY then falls QUIESCE_TIMEOUT + 2 cycles
+after that edge.
+
 Exit
 ~~~~
 
@@ -935,6 +950,8 @@ Error outcomes
      - No effect, PSLVERR, read data 0
    * - Quiesce acknowledge timeout
      - Not started, partition released, QUIESCE_TIMEOUT, ERROR interrupt
+   * - Quiesce acknowledge high for QUIESCE_TIMEOUT cycles before the request
+     - Not started, no request, QUIESCE_TIMEOUT, ERROR interrupt
    * - Capture acknowledge timeout
      - Abort, CC_TIMEOUT and ABORT_CC, ERROR interrupt
    * - Partition reset acknowledge timeout
@@ -1058,3 +1075,6 @@ Where requests meet
      - One abort, both sources set
    * - IRQ_STATUS clear and a new event in the same cycle
      - The event wins and the bit stays set
+   * - Abort accepted on the edge at which a held quiesce acknowledge times
+       out before the request
+     - One end, with ABORTED, the abort source and QUIESCE_TIMEOUT

@@ -86,7 +86,7 @@ module kl_part
   assign holdoff_done  = (holdoff_q >= cfg_i.holdoff);
 
   // Select the wait limit
-  assign timer_limit   = (state_q == StQuiesce) ? cfg_i.quiesce_timeout : cfg_i.reset_timeout;
+  assign timer_limit   = (phase_o == PhaseEntry) ? cfg_i.quiesce_timeout : cfg_i.reset_timeout;
   assign timer_expired = (timer_q >= timer_limit);
 
   // Sequence the partition
@@ -107,18 +107,23 @@ module kl_part
         if (start_i) begin
           state_d   = StHoldoff;
           aborted_d = 1'b0;
+          timer_d   = TimeoutWidth'(1);
         end
       end
 
-      // Nothing has been requested yet, so an abort ends the run at once.
+      // Nothing has been requested yet, so an abort ends the run at once. The
+      // timer counts consecutive cycles of a high acknowledge.
       StHoldoff: begin
-        if (abort_i) begin
-          state_d   = StIdle;
+        if (abort_i || (quiesce_ack_i && timer_expired)) begin
+          state_d = StIdle;
+          quiesce_timeout_d = !abort_i;
           run_end_d = 1'b1;
         end else if (!quiesce_ack_i && holdoff_done) begin
           state_d = StQuiesce;
           quiesce_req_d = 1'b1;
           timer_d = TimeoutWidth'(1);
+        end else begin
+          timer_d = quiesce_ack_i ? timer_q + 1'b1 : TimeoutWidth'(1);
         end
       end
 
@@ -306,7 +311,8 @@ module kl_part
              rst_ni)
 
   // Bounded waits
-  `KL_ASSERT(QuiesceWaitBound_A, state_q == StQuiesce |-> timer_q <= cfg_i.quiesce_timeout, clk_i,
+  `KL_ASSERT(QuiesceWaitBound_A,
+             state_q inside {StHoldoff, StQuiesce} |-> timer_q <= cfg_i.quiesce_timeout, clk_i,
              rst_ni)
   `KL_ASSERT(ResetWaitBound_A,
              state_q inside {StExitWait, StReset} |-> timer_q <= cfg_i.reset_timeout, clk_i, rst_ni)
@@ -316,6 +322,7 @@ module kl_part
 
   `KL_COVER(AbortInEntry_C, state_q == StQuiesce && abort_i, clk_i, rst_ni)
   `KL_COVER(LateAckHeld_C, state_q == StHoldoff && holdoff_done && quiesce_ack_i, clk_i, rst_ni)
+  `KL_COVER(StuckAckTimeout_C, state_q == StHoldoff && quiesce_timeout_d, clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -300,6 +300,7 @@ module kl_tb;
       "abort_part_pair": test_abort_part_pair();
       "part_reset_answer": test_part_reset_answer();
       "quiesce_timeout": test_quiesce_timeout();
+      "tables_after_quiesce_timeout": test_tables_after_quiesce_timeout();
       "reset_timeout": test_reset_timeout();
       "restart_after_abort": test_restart_after_abort();
       "tap_access": test_tap_access();

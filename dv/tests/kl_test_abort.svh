@@ -207,8 +207,11 @@ task automatic test_quiesce_timeout();
   run_cfg_t cfg;
   signature_t sigs[$];
   longint unsigned cycles;
+  longint unsigned start_edge;
+  longint unsigned done_edge;
   int unsigned resets_before;
   int unsigned modes_before;
+  int unsigned quiesces_before;
   outcome_t outcome;
 
   set_watchdog(400_000);
@@ -244,6 +247,86 @@ task automatic test_quiesce_timeout();
   check_outcome(outcome, "restart after quiesce timeout");
   check_scoreboard(cfg, sigs, "restart after quiesce timeout");
   u_part.quiesce_late = 1'b0;
+
+  // Acknowledge held high from before START, for two timeouts
+  for (int unsigned pass = 0; pass < 2; pass++) begin
+    quiesce_timeout = pass == 0 ? 100 : 1;
+    program_config(cfg);
+    u_part.quiesce_stuck = 1'b1;
+    repeat (4) @(posedge clk);
+    u_apb.write_check(RegIrqStatus, 32'h7);
+    prepare_models(cfg);
+    quiesces_before = u_part.quiesce_count;
+    resets_before = u_part.reset_request_count;
+    modes_before = u_part.scan_mode_count;
+    fork
+      u_apb.write_check(RegCtrl, CtrlStart);
+      begin
+        // Sample before each edge: the write completes at edge start_edge
+        do @(posedge clk); while (!(psel && penable && pready && pwrite && paddr == RegCtrl));
+        start_edge = cycle;
+        do @(posedge clk); while (!bist_done && cycle - start_edge < quiesce_timeout + 100);
+        done_edge = cycle - 1;
+      end
+    join
+    $display("stuck quiesce acknowledge: QUIESCE_TIMEOUT %0d, DONE %0d edges after START",
+             quiesce_timeout, done_edge - start_edge);
+    check(done_edge - start_edge == quiesce_timeout + 1, $sformatf(
+          "stuck acknowledge: DONE rose %0d edges after START, expected %0d",
+          done_edge - start_edge,
+          quiesce_timeout + 1
+          ));
+    check(u_part.quiesce_count == quiesces_before, "stuck acknowledge: quiesce_req rose");
+    outcome = passed_outcome(cfg, sigs);
+    outcome.status = bit_of(StDone) | bit_of(StQuiesceTimeout);
+    outcome.irq_status = IrqDone | IrqError;
+    outcome.check_last_sig = 1'b0;
+    outcome.patterns_done = 0;
+    check_outcome(outcome, "stuck quiesce acknowledge");
+    check(u_part.reset_request_count == resets_before,
+          "stuck acknowledge: partition reset requested");
+    check(u_part.scan_mode_count == modes_before, "stuck acknowledge: scan mode entered");
+    u_part.quiesce_stuck = 1'b0;
+  end
+
+  // Run cleanly once the acknowledge has fallen, with the tables as written
+  quiesce_timeout = 100;
+  program_config(cfg);
+  start_run(cfg);
+  wait_run_end(cycles, 100_000);
+  check_outcome(passed_outcome(cfg, sigs), "run after a stuck acknowledge");
+  check_scoreboard(cfg, sigs, "run after a stuck acknowledge");
+endtask
+
+task automatic test_tables_after_quiesce_timeout();
+  run_cfg_t cfg;
+  signature_t sigs[$];
+  longint unsigned cycles;
+  outcome_t outcome;
+
+  set_watchdog(400_000);
+  quiesce_timeout = 100;
+  cfg = base_cfg(8, 16, 4);
+  model::predict(cfg, sigs);
+  program_config(cfg);
+  program_tables(cfg);
+  write_goldens(sigs);
+
+  // Time out the quiesce acknowledge
+  u_part.quiesce_hang = 1'b1;
+  u_apb.write_check(RegIrqStatus, 32'h7);
+  start_run(cfg);
+  wait_run_end(cycles, 5000);
+  outcome = passed_outcome(cfg, sigs);
+  outcome.status = bit_of(StDone) | bit_of(StQuiesceTimeout);
+  outcome.irq_status = IrqDone | IrqError;
+  outcome.check_last_sig = 1'b0;
+  outcome.patterns_done = 0;
+  check_outcome(outcome, "quiesce timeout");
+  u_part.quiesce_hang = 1'b0;
+
+  // Rewrite the tables while idle, then run
+  run_hold_compare(cfg, "tables rewritten after a quiesce timeout", sigs);
 endtask
 
 task automatic test_reset_timeout();

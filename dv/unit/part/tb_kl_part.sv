@@ -121,6 +121,7 @@ module tb_kl_part;
   // next edge takes.
   int   low_cycles;
   int   part_abort_count;
+  int   quiesce_rise_count;
   int   quiesce_fall_cycle;
   bit   iso_seen;
   bit   reset_req_seen;
@@ -141,6 +142,7 @@ module tb_kl_part;
           fail($sformatf("quiesce_req_o rose after %0d low cycles", low_cycles));
         end
       end
+      if (quiesce_req && !prev_quiesce_req) quiesce_rise_count++;
       if (!quiesce_req && prev_quiesce_req) quiesce_fall_cycle = cycle;
       low_cycles = quiesce_req ? 0 : low_cycles + 1;
 
@@ -285,6 +287,36 @@ module tb_kl_part;
   task automatic clear_seen();
     iso_seen = 1'b0;
     reset_req_seen = 1'b0;
+  endtask
+
+  // Start with quiesce_ack_i held high and time the end of the run
+  task automatic stuck_ack_run(input int unsigned timeout);
+    int start_cycle;
+    int rises_before;
+    clear_seen();
+    cfg.quiesce_timeout = TimeoutWidth'(timeout);
+    model_quiesce = 1'b0;
+    quiesce_ack = 1'b1;
+    rises_before = quiesce_rise_count;
+    pulse_start();
+    start_cycle = cycle;
+    while (busy && cycle - start_cycle <= int'(timeout) + 2) begin
+      expect_bit("quiesce_timeout_o", quiesce_timeout, 1'b0);
+      tick();
+    end
+    if (cycle - start_cycle != int'(timeout)) begin
+      fail($sformatf(
+           "busy_o fell %0d cycles after start_i, expected %0d", cycle - start_cycle, timeout));
+    end
+    expect_bit("busy_o", busy, 1'b0);
+    expect_bit("run_end_o", run_end, 1'b1);
+    expect_bit("quiesce_timeout_o", quiesce_timeout, 1'b1);
+    expect_bit("quiesce_req_o", quiesce_req, 1'b0);
+    if (quiesce_rise_count != rises_before) fail("quiesce_req_o rose with quiesce_ack_i held high");
+    if (iso_seen || reset_req_seen) fail("partition isolated or reset with a stuck acknowledge");
+    tick();
+    expect_bit("quiesce_timeout_o", quiesce_timeout, 1'b0);
+    cfg.quiesce_timeout = TimeoutWidth'(QuiesceTimeout);
   endtask
 
   initial begin
@@ -578,6 +610,55 @@ module tb_kl_part;
     part_reset = 1'b0;
     tick(5);
     if (part_abort_count != aborts_before + 3) fail("part_reset_i counted after the reset request");
+
+    // Time out an acknowledge that is high before the request
+    open_case("acknowledge held high at start");
+    tick(Holdoff + 2);
+    stuck_ack_run(QuiesceTimeout);
+    stuck_ack_run(1);
+
+    // Abort on the edge that takes the last high sample
+    open_case("abort meeting a stuck acknowledge timeout");
+    clear_seen();
+    pulse_start();
+    tick(QuiesceTimeout - 1);
+    expect_bit("busy_o", busy, 1'b1);
+    pulse_abort();
+    expect_bit("run_end_o", run_end, 1'b1);
+    expect_bit("busy_o", busy, 1'b0);
+    expect_bit("quiesce_timeout_o", quiesce_timeout, 1'b0);
+    expect_bit("quiesce_req_o", quiesce_req, 1'b0);
+
+    // Run cleanly once the acknowledge falls
+    open_case("run after a stuck acknowledge falls");
+    clear_seen();
+    quiesce_ack   = 1'b0;
+    model_quiesce = 1'b1;
+    quiesce_delay = 3;
+    reset_delay   = 4;
+    tick(2);
+    pulse_start();
+    enter_scan();
+    pulse_seq_done();
+    exit_with_ack();
+
+    // Drop the acknowledge one sample short of the timeout
+    open_case("acknowledge falling inside the timeout");
+    clear_seen();
+    model_quiesce = 1'b0;
+    quiesce_ack   = 1'b1;
+    tick(Holdoff + 2);
+    pulse_start();
+    tick(QuiesceTimeout - 1);
+    expect_bit("busy_o", busy, 1'b1);
+    quiesce_ack = 1'b0;
+    tick();
+    expect_bit("quiesce_req_o", quiesce_req, 1'b1);
+    expect_bit("quiesce_timeout_o", quiesce_timeout, 1'b0);
+    model_quiesce = 1'b1;
+    enter_scan();
+    pulse_seq_done();
+    exit_with_ack();
 
     tick(5);
     close_case();

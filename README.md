@@ -173,12 +173,19 @@ Each line is a missed target, a feature not yet built, or a known weakness.
   the TCK side through a synchronizer.
 - The TDR OVERRUN flag is cleared by a START seen through the crossing, so a
   drop in the few TCK cycles just after a START can be cleared too.
+- After a quiesce timeout kl_diag stays in its run state until the next
+  START, so a golden table access in between trips its NoTableInRun_A
+  assertion. The top-level test `tables_after_quiesce_timeout` fails on this
+  and is listed as a known failure.
 - The block uses about 30 clock gates (mask banks, shadow seed, GLFSR,
   configuration and crossing registers). Timing is checked at the floorplan
   only, before clock tree synthesis.
 - Not tested at the top level: a run end and an abort in the same cycle,
   an IRQ_STATUS clear meeting a new event (covered in the kl_regs unit bench
-  only), and the X-injection feature of the ring chains in Verilator.
+  only), and the X-injection feature of the ring chains in Verilator. An
+  abort accepted on the edge at which a held quiesce acknowledge times out
+  is not tested at any level; the kl_part unit bench covers an abort one
+  edge earlier.
 - The sample-circuit runs are checked against signatures that the scoreboard
   builds from the observed unload, not against an independent model of the
   circuit's responses.
