@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below was shown with a failing
 case, and the plan was fixed before the RTL was written. A second reading of
-the plan added the three SR rows. DR-12 was found in the RTL later and fixed
-there. The last column names the test or run that
+the plan added the three SR rows. DR-12 and DR-13 were found in the RTL later
+and fixed there. The last column names the test or run that
 covers the finding today; "not covered yet" means the fix is in the
 specification and the RTL but no test exercises it, and those rows also stand
 in the README known issues.
@@ -137,3 +137,14 @@ in the README known issues.
        at two timeouts, an abort on the last sample, a clean run once the
        acknowledge falls) and top test ``quiesce_timeout`` (the bound
        measured from the APB write of START)
+   * - DR-13
+     - A tester drops a seed a few TCK cycles after a START. The START
+       reaches the TCK side after the drop and clears OVERRUN before any
+       capture, so the tester never sees the drop.
+     - medium
+     - OVERRUN is cleared only by a capture that shows it as 1, and a drop
+       on the capture edge stays set for the next capture. START no longer
+       touches it.
+     - unit bench ``unit_regs`` (a seed dropped at each TCK edge from 12
+       before to 16 after a START, captured through both TDRs, and OVERRUN
+       kept across a START)

@@ -445,7 +445,8 @@ Register fields
    * - STATUS
      - 13
      - SEED_OVERRUN
-     - A TAP seed or command was dropped; cleared by a legal START
+     - A TAP seed was dropped with the FIFO full, or a TAP command or seed
+       was updated while one was in flight. Cleared by a legal START
    * - STATUS
      - 17:16
      - PHASE
@@ -958,12 +959,12 @@ Error outcomes
      - Everything released, RESET_TIMEOUT, ERROR interrupt
    * - ``part_reset_i`` during a run, also during a pulse pair
      - Abort, ABORT_PART
-   * - TAP seed with the FIFO full, TAP command while one is in flight
-     - Dropped, SEED_OVERRUN and the TDR overrun flag
+   * - TAP seed with the FIFO full, TAP command or seed while one is in flight
+     - Dropped, SEED_OVERRUN and OVERRUN
    * - Seed FIFO empty when a seed is due
      - Wait in the capture window until it arrives or the run is aborted
-   * - TAP command during a core reset
-     - Dropped, reported in the next capture
+   * - TAP command or seed during a core reset
+     - Dropped, RESULT 3 or DROPPED and OVERRUN in the next capture
 
 Every run that ends, for whatever reason, sets STATUS.DONE and
 IRQ_STATUS.DONE. STATUS.PASS is set only when the run completed with no
@@ -997,7 +998,7 @@ Access TDR
      - RESULT (34:33): 0 none, 1 done, 2 error, 3 dropped
    * - 45 / 35
      - VALID (45): 0 shifts status only
-     - OVERRUN (35): a command or seed was dropped since the last START
+     - OVERRUN (35): a command or seed was dropped (see `Drops`_)
    * - 51:36
      -
      - TAP_CMD_COUNT
@@ -1012,7 +1013,7 @@ reset. After a TCK reset with no command in flight, the counters are valid
 in every capture from the fifth rising edge of ``tck_i`` after ``trst_ni`` is
 released. A command is in flight from its Update-DR until
 its result has returned to the TCK domain. A command updated while one is in
-flight is dropped and sets OVERRUN. A register access result is valid in a
+flight is dropped. A register access result is valid in a
 capture that comes at least 8 rising edges of ``tck_i`` after the Update-DR,
 so you need at least 6 Run-Test/Idle cycles on the shortest path. Table
 accesses and an APB access that wins the arbiter can take longer, and
@@ -1026,6 +1027,36 @@ seed to the TAP seed FIFO. Capture bits 0 PENDING, 1 DROPPED (last seed was
 dropped because the FIFO was full), 2 OVERRUN, 9:3 the FIFO level including a
 seed in flight, 52:32 TAP_SEED_COUNT, other bits 0. A seed updated while one
 is in flight is dropped.
+
+Drops
+~~~~~
+
+OVERRUN is one sticky flag in the TCK domain, shown in bit 35 of the access
+capture and bit 2 of the seed capture. It is set when a drop becomes known in
+the TCK domain:
+
+* at the Update-DR of a command or seed that is dropped there, because one is
+  in flight or because the crossing is still closed after a reset of either
+  domain;
+* when the acknowledge returns for a seed that the core domain dropped
+  because the FIFO was full.
+
+A Capture-DR of either TDR that loads OVERRUN as 1 clears it. A set and a
+clear on the same TCK edge leave it set, so that capture shows 1 and the next
+one shows 1 again. A TCK reset clears the flag. START has no effect on it.
+
+Every drop therefore shows as OVERRUN = 1 in the first capture after the drop
+is known in the TCK domain, whatever the phase between TCK and ``clk_i``. A
+seed dropped for a full FIFO is known only when its acknowledge returns, so a
+capture that shows PENDING = 1 for the dropped seed's own transfer may still
+show OVERRUN = 0, and the next capture with PENDING = 0 shows 1. If an access
+capture falls in between and shows the flag, that capture clears it. A
+command or seed already in flight when a core reset is asserted is reported
+by RESULT 3 or DROPPED only.
+
+STATUS.SEED_OVERRUN records a seed dropped for a full FIFO and a command or
+seed updated while one was in flight. A drop of the second kind reaches it
+through the crossing a few TCK cycles after its Update-DR.
 
 Crossing
 ~~~~~~~~
@@ -1078,3 +1109,8 @@ Where requests meet
    * - Abort accepted on the edge at which a held quiesce acknowledge times
        out before the request
      - One end, with ABORTED, the abort source and QUIESCE_TIMEOUT
+   * - TAP drop and a legal START
+     - OVERRUN keeps the drop. STATUS.SEED_OVERRUN is cleared by the START
+       and set again if the drop reaches the core domain after it
+   * - TAP drop and a Capture-DR on the same TCK edge
+     - The capture shows OVERRUN = 1 and the flag stays set

@@ -32,7 +32,6 @@ module kl_cmd_cdc
     input  logic                              seed_push_ack_i,
     input  logic                              seed_push_drop_i,
     input  logic         [FifoLevelWidth-1:0] fifo_level_i,
-    input  logic                              start_i,
     input  logic         [ TapCountWidth-1:0] cmd_count_i,
     input  logic         [SeedCountWidth-1:0] seed_count_i,
     output logic                              tap_seed_accept_o,
@@ -84,7 +83,6 @@ module kl_cmd_cdc
   logic                             mirror_clk;
   logic                             mirror_req_q;
   kl_mirror_t                       mirror_q;
-  logic                             start_toggle_q;
   logic                             core_notice_q;
   logic                             tck_echo_q;
   logic                             tck_clear;
@@ -248,10 +246,8 @@ module kl_cmd_cdc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mirror_req_q   <= 1'b0;
-      start_toggle_q <= 1'b0;
+      mirror_req_q <= 1'b0;
     end else begin
-      if (start_i) start_toggle_q <= !start_toggle_q;
       if (mirror_withdraw) begin
         mirror_req_q <= 1'b0;
       end else if (mirror_launch) begin
@@ -270,13 +266,12 @@ module kl_cmd_cdc
   );
 
   always_ff @(posedge mirror_clk) begin
-    mirror_q.tck_cleared  <= tck_notice_s;
-    mirror_q.start_toggle <= start_toggle_q;
-    mirror_q.cmd_count    <= cmd_count_i;
-    mirror_q.cmd_epoch    <= cmd_epoch_q;
-    mirror_q.seed_count   <= seed_count_i;
-    mirror_q.level        <= fifo_level_i;
-    mirror_q.seed_epoch   <= seed_epoch_late_q;
+    mirror_q.tck_cleared <= tck_notice_s;
+    mirror_q.cmd_count   <= cmd_count_i;
+    mirror_q.cmd_epoch   <= cmd_epoch_q;
+    mirror_q.seed_count  <= seed_count_i;
+    mirror_q.level       <= fifo_level_i;
+    mirror_q.seed_epoch  <= seed_epoch_late_q;
   end
 
   // Take TCK drops reported with the mirror acknowledge

@@ -239,7 +239,6 @@ module kl_regs
       .seed_push_ack_i  (seed_push_ack_i),
       .seed_push_drop_i (seed_push_drop_i),
       .fifo_level_i     (fifo_level_i),
-      .start_i          (start_o),
       .cmd_count_i      (tap_cmd_count),
       .seed_count_i     (tap_seed_count),
       .tap_seed_accept_o(tap_seed_accept),

@@ -51,7 +51,6 @@ package kl_regs_pkg;
   // tck_cleared marks a copy launched after the core applied a TCK reset.
   typedef struct packed {
     logic                      tck_cleared;
-    logic                      start_toggle;
     logic [TapCountWidth-1:0]  cmd_count;
     logic [EpochWidth-1:0]     cmd_epoch;
     logic [SeedCountWidth-1:0] seed_count;

@@ -95,12 +95,10 @@ module kl_tdr
   // Shared state
   logic                             overrun_q;
   logic                             overrun_d;
+  logic                             overrun_set;
+  logic                             overrun_shown;
   logic                             drop_pending_q;
   logic                             drop_pending_d;
-  logic                             start_toggle_q;
-  logic                             start_toggle_d;
-  logic                             start_known_q;
-  logic                             start_known_d;
   logic                             mirror_ack_q;
   logic                             mirror_ack_d;
   logic                             mirror_drop_q;
@@ -117,6 +115,7 @@ module kl_tdr
   logic                             cmd_answer;
   logic                             seed_answer;
   logic                             mirror_take;
+  logic                             tdr_capture;
   logic        [FifoLevelWidth-1:0] level_shown;
 
   // Synchronize the core levels
@@ -250,10 +249,7 @@ module kl_tdr
 
   // Take the status copy and report drops back
   always_comb begin
-    overrun_d      = overrun_q;
     drop_pending_d = drop_pending_q;
-    start_toggle_d = start_toggle_q;
-    start_known_d  = start_known_q;
     mirror_ack_d   = mirror_ack_q;
     mirror_drop_d  = mirror_drop_q;
     mirror_armed_d = mirror_armed_q || !mirror_req_s;
@@ -262,28 +258,32 @@ module kl_tdr
       mirror_ack_d   = 1'b1;
       mirror_drop_d  = drop_pending_q;
       drop_pending_d = 1'b0;
-      start_toggle_d = mirror_i.start_toggle;
-      start_known_d  = 1'b1;
-      if (start_known_q && mirror_i.start_toggle != start_toggle_q) overrun_d = 1'b0;
     end else if (mirror_ack_q && !mirror_req_s) begin
       mirror_ack_d = 1'b0;
     end
 
-    // Count drops
+    // Report drops behind a command in flight to the core
     if ((access_update && !closed && cmd_pending_q) || (seed_update && !closed && seed_pending_q))
     begin
-      overrun_d      = 1'b1;
       drop_pending_d = 1'b1;
     end
-    if (seed_answer && seed_rsp_i.dropped) overrun_d = 1'b1;
 
     if (core_notice_s) begin
       mirror_ack_d   = 1'b0;
       mirror_armed_d = 1'b0;
       drop_pending_d = 1'b0;
-      start_known_d  = 1'b0;
     end
   end
+
+  // Hold OVERRUN until a capture has shown it
+  // A drop on the capture edge is shown by that capture and stays set for the
+  // next one, so no drop is cleared before a tester has seen it.
+  assign tdr_capture = (tap_sel_access_i || tap_sel_seed_i) && tap_capture_dr_i;
+  assign overrun_set = (access_update && (closed || cmd_pending_q))
+                       || (seed_update && (closed || seed_pending_q))
+                       || (seed_answer && seed_rsp_i.dropped);
+  assign overrun_shown = overrun_q || overrun_set;
+  assign overrun_d = overrun_set || (overrun_q && !tdr_capture);
 
   // Capture, shift and hold the TDRs
   assign level_shown = level_d + FifoLevelWidth'(seed_pending_d);
@@ -297,13 +297,13 @@ module kl_tdr
     if (result_d == ResultDone) access_capture[ApbDataWidth-1:0] = rdata_d;
     access_capture[AccessPendingBit] = cmd_pending_d || !cmd_known_d;
     access_capture[AccessResultLsb+:2] = result_d;
-    access_capture[AccessOverrunBit] = overrun_d;
+    access_capture[AccessOverrunBit] = overrun_shown;
     access_capture[AccessCountMsb:AccessCountLsb] = cmd_count_d;
 
     seed_capture = '0;
     seed_capture[SeedPendingBit] = seed_pending_d || !seed_known_d;
     seed_capture[SeedDroppedBit] = seed_dropped_d;
-    seed_capture[SeedOverrunBit] = overrun_d;
+    seed_capture[SeedOverrunBit] = overrun_shown;
     seed_capture[SeedLevelMsb:SeedLevelLsb] = level_shown;
     seed_capture[SeedCountMsb:SeedCountLsb] = seed_count_d;
   end
@@ -343,8 +343,6 @@ module kl_tdr
       seed_known_q   <= 1'b0;
       overrun_q      <= 1'b0;
       drop_pending_q <= 1'b0;
-      start_toggle_q <= 1'b0;
-      start_known_q  <= 1'b0;
       mirror_ack_q   <= 1'b0;
       mirror_drop_q  <= 1'b0;
       mirror_armed_q <= 1'b0;
@@ -366,8 +364,6 @@ module kl_tdr
       seed_known_q   <= seed_known_d;
       overrun_q      <= overrun_d;
       drop_pending_q <= drop_pending_d;
-      start_toggle_q <= start_toggle_d;
-      start_known_q  <= start_known_d;
       mirror_ack_q   <= mirror_ack_d;
       mirror_drop_q  <= mirror_drop_d;
       mirror_armed_q <= mirror_armed_d;
@@ -443,6 +439,11 @@ module kl_tdr
   `KL_COVER(CountUnknownCaptured_C, tap_sel_seed_i && tap_capture_dr_i && !seed_known_d, tck_i,
             trst_ni)
   `KL_COVER(CopyBeforeEcho_C, mirror_take && tck_notice_q, tck_i, trst_ni)
+
+  // Check OVERRUN
+  `KL_ASSERT(OverrunSetHolds_A, overrun_set |=> overrun_q, tck_i, trst_ni)
+  `KL_ASSERT(OverrunClearedByCapture_A, $fell(overrun_q) |-> $past(tdr_capture), tck_i, trst_ni)
+  `KL_COVER(OverrunSetOnCapture_C, overrun_set && tdr_capture && overrun_q, tck_i, trst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

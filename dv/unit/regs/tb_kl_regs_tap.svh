@@ -231,6 +231,7 @@ endtask
 // Drop a command while one is in flight
 task automatic test_tap_overrun();
   access_status_t status;
+  seed_status_t seed_status;
   logic [31:0] data;
   $display("[%0d] test: TAP command overrun", cycle);
   tbl_delay[TableGolden] = 2000;
@@ -241,7 +242,12 @@ task automatic test_tap_overrun();
   tap_status(status);
   check(status.pending, "slow table read still pending");
   check(status.overrun, "OVERRUN after a command while one is in flight");
+
+  // The capture that showed OVERRUN clears it
   tbl_delay[TableGolden] = 2;
+  tap_idle(50);
+  tap_status(status);
+  check(!status.overrun, "OVERRUN clear after a capture has shown it");
   for (int i = 0; i < 20 && status.pending; i++) begin
     tap_idle(50);
     tap_status(status);
@@ -249,6 +255,12 @@ task automatic test_tap_overrun();
   check_value("first command result survives the drop", status.rdata, 32'hCAFE_F00D);
   read_reg(AddrStatus, data);
   check(data[StSeedOverrun], "SEED_OVERRUN after a dropped TAP command");
+
+  // START clears SEED_OVERRUN but leaves OVERRUN for the next capture
+  stub_level = 64;
+  tap_seed(64'h5EED_0FFF, seed_status);
+  tap_idle(10);
+  stub_level = 0;
   program_legal();
   start_run();
   end_run();
@@ -256,8 +268,65 @@ task automatic test_tap_overrun();
   check(!data[StSeedOverrun], "legal START clears SEED_OVERRUN");
   tap_idle(30);
   tap_status(status);
-  check(!status.overrun, "OVERRUN clears after START");
+  check(status.overrun, "OVERRUN survives START until a capture shows it");
   check_value("TAP_CMD_COUNT cleared by START", status.count, 0);
+  tap_seed_status(seed_status);
+  check(!seed_status.overrun, "seed capture after the access capture shows OVERRUN clear");
+endtask
+
+// Drop a seed at each TCK edge around a START
+// The dropped seed is sent while another is in flight. Its Update-DR lands
+// from 12 edges before to 16 edges after the START, which brackets the
+// arrival of the START on the TCK side with room on both sides.
+task automatic test_tap_overrun_start();
+  access_status_t status;
+  seed_status_t seed_status;
+  int missed;
+  $display("[%0d] test: TAP seed dropped around a START", cycle);
+  program_legal();
+  missed = 0;
+  for (int offset = -12; offset <= 16; offset++) begin
+    seed_delay = 1000;
+    tap_seed(64'h5EED_1000 + 64'(offset + 12), seed_status);
+    tap_idle(4);
+
+    // The Update-DR of the next scan is the 69th rising edge from here
+    fork
+      tap_seed(64'h5EED_2000 + 64'(offset + 12), seed_status);
+      begin
+        repeat (69 - offset) @(posedge tck);
+        start_run();
+      end
+    join
+    tap_idle(30);
+
+    // Alternate the TDR that captures the drop
+    if (offset % 2 == 0) begin
+      tap_status(status);
+      check(status.overrun, $sformatf(
+            "access capture after a drop %0d edges after START shows OVERRUN", offset));
+      if (!status.overrun) missed++;
+    end else begin
+      tap_seed_status(seed_status);
+      check(seed_status.overrun, $sformatf(
+            "seed capture after a drop %0d edges after START shows OVERRUN", offset));
+      if (!seed_status.overrun) missed++;
+    end
+    tap_status(status);
+    check(!status.overrun, "second capture after one drop shows OVERRUN clear");
+    end_run();
+
+    // Wait for the slow seed to land
+    seed_delay = 1;
+    tap_seed_status(seed_status);
+    for (int poll = 0; poll < 40 && seed_status.pending; poll++) begin
+      tap_idle(10);
+      tap_seed_status(seed_status);
+    end
+    check(!seed_status.pending, "slow seed done");
+  end
+  $display("[%0d] drops around START missing from the next capture: %0d of 29", cycle, missed);
+  stub_level = 0;
 endtask
 
 // Push seeds through the seed TDR
@@ -535,6 +604,7 @@ task automatic run_tap_tests();
   test_tap_latency();
   test_tap_overrun();
   test_tap_seeds();
+  test_tap_overrun_start();
   test_tap_collisions();
   test_tap_resets();
   test_tap_reset_counts();

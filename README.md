@@ -171,8 +171,6 @@ Each line is a missed target, a feature not yet built, or a known weakness.
 - A TDR capture in the first two TCK edges after a core reset is asserted can
   still show the counters from before the reset, because the reset reaches
   the TCK side through a synchronizer.
-- The TDR OVERRUN flag is cleared by a START seen through the crossing, so a
-  drop in the few TCK cycles just after a START can be cleared too.
 - After a quiesce timeout kl_diag stays in its run state until the next
   START, so a golden table access in between trips its NoTableInRun_A
   assertion. The top-level test `tables_after_quiesce_timeout` fails on this
