@@ -163,3 +163,10 @@ in the README known issues.
        synchronizer.
      - ``make pnr`` (hold slack per corner); the whole regression, unchanged
        with the stage in place, and the stage's own settle assertions
+   * - DR-14
+     - A run ends with a quiesce timeout before any scan. kl_diag never sees
+       a signature or an abort, stays in its run, and refuses the golden
+       table window until the next START.
+     - medium
+     - kl_diag also closes its run on the run-end pulse from kl_part.
+     - top test ``tables_after_quiesce_timeout``

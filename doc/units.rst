@@ -53,7 +53,7 @@ Run control
        and no capture request is open.
    * - ``run_end``
      - kl_part
-     - regs, prpg
+     - regs, prpg, diag
      - Pulse when the partition has been released and the run is over, for
        every reason.
    * - ``part_busy``

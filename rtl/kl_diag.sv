@@ -13,6 +13,7 @@ module kl_diag
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            start_i,
     input  logic            abort_i,
+    input  logic            run_end_i,
     input  kl_sig_t         sig_i,
     output logic            ready_o,
     output logic            done_o,
@@ -158,7 +159,9 @@ module kl_diag
     end
 
     // Stop without touching the results
-    if (abort_i) begin
+    // A run that ends in partition entry (a quiesce timeout) never sends a
+    // signature, so the run end closes it too.
+    if (abort_i || run_end_i) begin
       run_d = 1'b0;
     end
 

@@ -303,6 +303,7 @@ module kl_top
       .cfg_i    (cfg),
       .start_i  (run_start),
       .abort_i  (run_abort),
+      .run_end_i(run_end),
       .sig_i    (signature),
       .ready_o  (golden_ready),
       .done_o   (diag_done),

@@ -39,6 +39,7 @@ module tb_kl_diag;
       .cfg_i    (cfg),
       .start_i  (start),
       .abort_i  (abort),
+      .run_end_i(1'b0),
       .sig_i    (sig),
       .ready_o  (ready),
       .done_o   (done),

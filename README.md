@@ -171,10 +171,6 @@ Each line is a missed target, a feature not yet built, or a known weakness.
 - A TDR capture in the first two TCK edges after a core reset is asserted can
   still show the counters from before the reset, because the reset reaches
   the TCK side through a synchronizer.
-- After a quiesce timeout kl_diag stays in its run state until the next
-  START, so a golden table access in between trips its NoTableInRun_A
-  assertion. The top-level test `tables_after_quiesce_timeout` fails on this
-  and is listed as a known failure.
 - The block uses about 30 clock gates (mask banks, shadow seed, GLFSR,
   configuration and crossing registers). Timing is checked at the floorplan
   only, before clock tree synthesis.
