@@ -8,6 +8,7 @@ module kl_cmd_cdc
 (
     input  logic                              clk_i,
     input  logic                              rst_ni,
+    input  logic                              test_en_i,
     input  logic                              cmd_req_i,
     input  kl_tap_cmd_t                       cmd_i,
     output logic                              cmd_ack_o,
@@ -155,14 +156,14 @@ module kl_cmd_cdc
   kl_clock_gate u_done_gate (
       .clk_i    (clk_i),
       .en_i     (tap_done_i),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (done_clk)
   );
 
   kl_clock_gate u_cmd_gate (
       .clk_i    (clk_i),
       .en_i     (cmd_finish),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (cmd_clk)
   );
 
@@ -221,7 +222,7 @@ module kl_cmd_cdc
   kl_clock_gate u_seed_gate (
       .clk_i    (clk_i),
       .en_i     (seed_finish),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (seed_clk)
   );
 
@@ -265,7 +266,7 @@ module kl_cmd_cdc
   kl_clock_gate u_mirror_gate (
       .clk_i    (clk_i),
       .en_i     (mirror_launch),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (mirror_clk)
   );
 

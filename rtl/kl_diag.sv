@@ -7,6 +7,7 @@ module kl_diag
 (
     input  logic            clk_i,
     input  logic            rst_ni,
+    input  logic            test_en_i,
     // Only the diagnosis mode is used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  kl_cfg_t         cfg_i,
@@ -219,7 +220,7 @@ module kl_diag
   kl_clock_gate u_last_sig_gate (
       .clk_i    (clk_i),
       .en_i     (accept),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (last_sig_clk)
   );
 

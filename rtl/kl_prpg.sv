@@ -7,6 +7,7 @@ module kl_prpg
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             test_en_i,
     // Only the seed source and seed count are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  kl_cfg_t                          cfg_i,
@@ -257,7 +258,7 @@ module kl_prpg
   kl_clock_gate u_shadow_gate (
       .clk_i    (clk_i),
       .en_i     (fetch_pending_q),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (shadow_clk)
   );
 

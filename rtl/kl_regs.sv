@@ -12,6 +12,9 @@ module kl_regs
     input logic tck_i,
     input logic trst_ni,
 
+    // Test
+    input logic test_en_i,
+
     // APB4
     input  logic                    psel_i,
     input  logic                    penable_i,
@@ -164,6 +167,7 @@ module kl_regs
   kl_regs_file u_file (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_en_i        (test_en_i),
       .valid_i          (access_valid),
       .access_i         (access),
       .tap_i            (access_tap),
@@ -215,6 +219,7 @@ module kl_regs
   kl_cmd_cdc u_cmd_cdc (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_en_i        (test_en_i),
       .cmd_req_i        (cmd_req),
       .cmd_i            (cmd),
       .cmd_ack_o        (cmd_ack),
@@ -250,6 +255,7 @@ module kl_regs
   kl_tdr u_tdr (
       .tck_i           (tck_i),
       .trst_ni         (trst_ni),
+      .test_en_i       (test_en_i),
       .tdi_i           (tdi_i),
       .tdo_o           (tdo_o),
       .tap_capture_dr_i(tap_capture_dr_i),

@@ -8,6 +8,7 @@ module kl_regs_file
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
+    input  logic                                 test_en_i,
     input  logic                                 valid_i,
     input  kl_access_t                           access_i,
     input  logic                                 tap_i,
@@ -392,14 +393,14 @@ module kl_regs_file
 
   // Gate the configuration clocks
   // Each configuration register loads on its own gated clock instead of
-  // enable multiplexers. The clocks also run in reset, so a simulator that
-  // sees no reset edge at time 0 still loads the reset values.
+  // enable multiplexers. Keep the reset away from the gates, because in scan
+  // the reset must never reach a clock pin.
   for (genvar w = 0; w < RegCount; w++) begin : gen_cfg_gate
     if (LockedWords[w]) begin : gen_gate
       kl_clock_gate u_gate (
           .clk_i    (clk_i),
           .en_i     (write_select[w]),
-          .test_en_i(!rst_ni),
+          .test_en_i(test_en_i),
           .clk_o    (cfg_clk[w])
       );
     end else begin : gen_none

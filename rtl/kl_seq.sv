@@ -7,6 +7,7 @@ module kl_seq
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     test_en_i,
     // The seed source, diagnosis mode, mask ranges and partition timeouts
     // belong to other units.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -393,7 +394,7 @@ module kl_seq
   kl_clock_gate u_shifts_gate (
       .clk_i    (clk_i),
       .en_i     (shifts_load || shifts_step),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (shifts_clk)
   );
 
@@ -410,7 +411,7 @@ module kl_seq
   kl_clock_gate u_count_wait_gate (
       .clk_i    (clk_i),
       .en_i     (count_settle || count_hold || count_step),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (count_wait_clk)
   );
 
@@ -429,7 +430,7 @@ module kl_seq
   kl_clock_gate u_timer_gate (
       .clk_i    (clk_i),
       .en_i     (timer_load || timer_step),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (timer_clk)
   );
 
@@ -454,7 +455,7 @@ module kl_seq
   kl_clock_gate u_count_gate (
       .clk_i    (clk_i),
       .en_i     (count_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (count_clk)
   );
 
@@ -487,7 +488,7 @@ module kl_seq
   kl_clock_gate u_seeds_gate (
       .clk_i    (clk_i),
       .en_i     (seeds_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (seeds_clk)
   );
 
@@ -508,7 +509,7 @@ module kl_seq
   kl_clock_gate u_captured_gate (
       .clk_i    (clk_i),
       .en_i     (captured_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (captured_clk)
   );
 

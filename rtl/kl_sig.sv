@@ -7,6 +7,7 @@ module kl_sig
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    test_en_i,
     input  logic                    start_i,
     input  logic    [NumChains-1:0] masked_i,
     input  kl_tag_t                 tag_i,
@@ -101,7 +102,7 @@ module kl_sig
   kl_clock_gate u_glfsr_gate (
       .clk_i    (clk_i),
       .en_i     (glfsr_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (glfsr_clk)
   );
 

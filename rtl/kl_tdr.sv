@@ -8,6 +8,7 @@ module kl_tdr
 (
     input  logic                         tck_i,
     input  logic                         trst_ni,
+    input  logic                         test_en_i,
     input  logic                         tdi_i,
     output logic                         tdo_o,
     input  logic                         tap_capture_dr_i,
@@ -322,7 +323,7 @@ module kl_tdr
   kl_clock_gate u_tdr_gate (
       .clk_i    (tck_i),
       .en_i     (tdr_active),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (tdr_clk)
   );
 
@@ -394,14 +395,14 @@ module kl_tdr
   kl_clock_gate u_cmd_gate (
       .clk_i    (tck_i),
       .en_i     (cmd_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (cmd_clk)
   );
 
   kl_clock_gate u_seed_gate (
       .clk_i    (tck_i),
       .en_i     (seed_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (seed_clk)
   );
 

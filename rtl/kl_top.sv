@@ -9,6 +9,9 @@ module kl_top
     input logic tck_i,
     input logic trst_ni,
 
+    // Test
+    input logic test_en_i,
+
     // APB4
     input  logic                    psel_i,
     input  logic                    penable_i,
@@ -120,6 +123,7 @@ module kl_top
       .rst_ni           (core_rst_n),
       .tck_i            (tck_i),
       .trst_ni          (tck_rst_n),
+      .test_en_i        (test_en_i),
       .psel_i           (psel_i),
       .penable_i        (penable_i),
       .pwrite_i         (pwrite_i),
@@ -193,6 +197,7 @@ module kl_top
   kl_seq u_seq (
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
+      .test_en_i      (test_en_i),
       .cfg_i          (cfg),
       .start_i        (run_start),
       .go_i           (scan_ready),
@@ -218,6 +223,7 @@ module kl_top
   kl_prpg u_prpg (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
+      .test_en_i       (test_en_i),
       .cfg_i           (cfg),
       .start_i         (run_start),
       .abort_i         (run_abort),
@@ -238,6 +244,7 @@ module kl_top
   kl_xmask u_xmask (
       .clk_i     (clk_i),
       .rst_ni    (core_rst_n),
+      .test_en_i (test_en_i),
       .cfg_i     (cfg),
       .start_i   (run_start),
       .shift_i   (shift),
@@ -254,6 +261,7 @@ module kl_top
   kl_sig u_sig (
       .clk_i   (clk_i),
       .rst_ni  (core_rst_n),
+      .test_en_i(test_en_i),
       .start_i (run_start),
       .masked_i(masked),
       .tag_i   (masked_tag),
@@ -263,6 +271,7 @@ module kl_top
   kl_diag u_diag (
       .clk_i    (clk_i),
       .rst_ni   (core_rst_n),
+      .test_en_i(test_en_i),
       .cfg_i    (cfg),
       .start_i  (run_start),
       .abort_i  (run_abort),

@@ -7,6 +7,7 @@ module kl_xmask
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        test_en_i,
     // Only the number of mask ranges is used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  kl_cfg_t                     cfg_i,
@@ -292,7 +293,7 @@ module kl_xmask
   kl_clock_gate u_desc_gate (
       .clk_i    (clk_i),
       .en_i     (desc_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (desc_clk)
   );
 
@@ -303,7 +304,7 @@ module kl_xmask
   kl_clock_gate u_next_gate (
       .clk_i    (clk_i),
       .en_i     (advance),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (next_clk)
   );
 
@@ -320,14 +321,14 @@ module kl_xmask
   kl_clock_gate u_active_gate (
       .clk_i    (clk_i),
       .en_i     (active_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (active_clk)
   );
 
   kl_clock_gate u_shadow_gate (
       .clk_i    (clk_i),
       .en_i     (shadow_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (shadow_clk)
   );
 

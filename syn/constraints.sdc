@@ -53,6 +53,9 @@ if {$has_tck} {
 # Core ports
 # Inputs arrive and outputs are taken within 30 % of the cycle at most. The
 # minimum values give the external hold margin.
+# The test enable (test_en_i) is static, because the SoC changes it only while
+# it scans the block. It takes the core input delays, and its paths to the TCK
+# clock gates are left untimed by the clock groups.
 set core_in_max [expr {0.30 * $core_period}]
 set core_in_min [expr {0.05 * $core_period}]
 set core_out_max [expr {0.30 * $core_period}]

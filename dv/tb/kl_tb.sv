@@ -6,9 +6,12 @@ module kl_tb;
 
   // Clocks and resets
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic trst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic trst_n = 1'b1;
   logic tck;
+
+  // Test enable, low in every test
+  logic test_en = 1'b0;
 
   always begin
     #1176ps clk = 1'b1;
@@ -71,6 +74,7 @@ module kl_tb;
       .rst_ni          (rst_n),
       .tck_i           (tck),
       .trst_ni         (trst_n),
+      .test_en_i       (test_en),
       .psel_i          (psel),
       .penable_i       (penable),
       .pwrite_i        (pwrite),

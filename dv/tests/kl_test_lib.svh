@@ -181,6 +181,16 @@ endtask
 
 task automatic power_on();
   tb_defaults();
+
+  // Start out of reset for three TCK edges
+  // The reset synchronizers must pass a high level first, otherwise their
+  // outputs start low and the flops behind them never see a falling edge.
+  rst_n  = 1'b1;
+  trst_n = 1'b1;
+  repeat (3) @(posedge tck);
+  @(negedge clk);
+
+  // Assert both resets
   rst_n  = 1'b0;
   trst_n = 1'b0;
   repeat (8) @(negedge clk);

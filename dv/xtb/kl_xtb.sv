@@ -81,6 +81,7 @@ module kl_xtb;
       .rst_ni          (rst_n),
       .tck_i           (tck),
       .trst_ni         (trst_n),
+      .test_en_i       (1'b0),
       .psel_i          (psel),
       .penable_i       (penable),
       .pwrite_i        (pwrite),
@@ -400,6 +401,11 @@ module kl_xtb;
     rst_n  = 1'bx;
     trst_n = 1'bx;
     repeat (4) @(negedge clk);
+
+    // Release both resets before asserting them
+    rst_n  = 1'b1;
+    trst_n = 1'b1;
+    repeat (2) @(negedge clk);
 
     // Assert both resets with the inputs idle
     rst_n = 1'b0;

@@ -36,6 +36,7 @@ module tb_kl_diag;
   kl_diag dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .test_en_i(1'b0),
       .cfg_i    (cfg),
       .start_i  (start),
       .abort_i  (abort),
@@ -207,6 +208,10 @@ module tb_kl_diag;
     abort = 1'b0;
     sig = '0;
     tbl_req = '0;
+
+    // Start out of reset so the reset falls on an edge
+    rst_n = 1'b1;
+    @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

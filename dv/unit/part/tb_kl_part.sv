@@ -298,7 +298,7 @@ module tb_kl_part;
     cases_failed = 0;
     case_name = "";
     cycle = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     cfg = '0;
     cfg.quiesce_timeout = TimeoutWidth'(QuiesceTimeout);
     cfg.reset_timeout = TimeoutWidth'(ResetTimeout);
@@ -315,6 +315,10 @@ module tb_kl_part;
     quiesce_delay = 3;
     reset_delay = 4;
     clear_seen();
+
+    // Start out of reset so the reset falls on an edge
+    tick();
+    rst_n = 1'b0;
     tick(3);
     rst_n = 1'b1;
     tick(2);

@@ -39,6 +39,7 @@ module tb_kl_prpg;
   kl_prpg dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .test_en_i       (1'b0),
       .cfg_i           (cfg),
       .start_i         (start),
       .abort_i         (abort),
@@ -218,7 +219,7 @@ module tb_kl_prpg;
     failed      = 0;
     case_errors = 0;
     void'($urandom(32'd5));
-    rst_n     = 1'b0;
+    rst_n     = 1'b1;
     cfg       = '0;
     start     = 1'b0;
     abort     = 1'b0;
@@ -228,6 +229,10 @@ module tb_kl_prpg;
     tbl_req   = '0;
     push      = 1'b0;
     push_data = '0;
+
+    // Start out of reset so the reset falls on an edge
+    tick();
+    rst_n = 1'b0;
     tick(3);
     rst_n = 1'b1;
     tick();

@@ -120,6 +120,7 @@ module tb_kl_regs;
       .rst_ni           (rst_n),
       .tck_i            (tck),
       .trst_ni          (trst_n),
+      .test_en_i        (1'b0),
       .psel_i           (psel),
       .penable_i        (penable),
       .pwrite_i         (pwrite),
@@ -426,8 +427,8 @@ module tb_kl_regs;
   `include "tb_kl_regs_tests.svh"
 
   initial begin
-    rst_n           = 1'b0;
-    trst_n          = 1'b0;
+    rst_n           = 1'b1;
+    trst_n          = 1'b1;
     psel            = 1'b0;
     penable         = 1'b0;
     pwrite          = 1'b0;
@@ -459,6 +460,11 @@ module tb_kl_regs;
       tbl_count[t] = 0;
       tbl_accepts[t] = 0;
     end
+
+    // Start out of reset so both resets fall on an edge
+    tick();
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
 
     run_tests();
 

@@ -5,7 +5,7 @@ module tb_kl_seq;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int   cyc = 0;
 
   always #5 clk = ~clk;
@@ -36,6 +36,7 @@ module tb_kl_seq;
   kl_seq dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_en_i      (1'b0),
       .cfg_i          (cfg),
       .start_i        (start),
       .go_i           (go),
@@ -1263,6 +1264,10 @@ module tb_kl_seq;
 
   initial begin
     set_defaults();
+
+    // Start out of reset so the reset falls on an edge
+    @(posedge clk);
+    rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);

@@ -24,6 +24,7 @@ module tb_kl_sig;
   kl_sig dut (
       .clk_i   (clk),
       .rst_ni  (rst_n),
+      .test_en_i(1'b0),
       .start_i (start),
       .masked_i(masked),
       .tag_i   (tag),
@@ -82,10 +83,15 @@ module tb_kl_sig;
     signatures = 0;
     errors     = 0;
     void'($urandom(32'd7));
-    rst_n  = 1'b0;
+    rst_n  = 1'b1;
     start  = 1'b0;
     masked = '0;
     tag    = '0;
+
+    // Start out of reset so the reset falls on an edge
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;

@@ -39,6 +39,7 @@ module tb_kl_xmask;
   kl_xmask dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
+      .test_en_i (1'b0),
       .cfg_i     (cfg),
       .start_i   (start),
       .shift_i   (shift),
@@ -249,6 +250,10 @@ module tb_kl_xmask;
     evt = '0;
     tbl_req = '0;
     scan_out = '0;
+
+    // Start out of reset so the reset falls on an edge
+    rst_n = 1'b1;
+    @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
