@@ -231,7 +231,7 @@ module tb_kl_prpg;
     push_data = '0;
 
     // Start out of reset so the reset falls on an edge
-    tick();
+    #1;
     rst_n = 1'b0;
     tick(3);
     rst_n = 1'b1;

@@ -462,7 +462,7 @@ module tb_kl_regs;
     end
 
     // Start out of reset so both resets fall on an edge
-    tick();
+    #1;
     rst_n  = 1'b0;
     trst_n = 1'b0;
 

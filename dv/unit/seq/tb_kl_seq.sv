@@ -1266,7 +1266,7 @@ module tb_kl_seq;
     set_defaults();
 
     // Start out of reset so the reset falls on an edge
-    @(posedge clk);
+    #1;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

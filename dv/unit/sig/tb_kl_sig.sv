@@ -89,7 +89,6 @@ module tb_kl_sig;
     tag    = '0;
 
     // Start out of reset so the reset falls on an edge
-    @(posedge clk);
     #1;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);

@@ -253,7 +253,7 @@ module tb_kl_xmask;
 
     // Start out of reset so the reset falls on an edge
     rst_n = 1'b1;
-    @(negedge clk);
+    #1;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
