@@ -1,5 +1,7 @@
 +incdir+dv/tests
 dv/model/kl_model_pkg.sv
+dv/tb/kl_gate_probe_pkg.sv
+dv/tb/kl_gate_probe.sv
 dv/tb/kl_scoreboard.sv
 dv/tb/kl_sample_logic.sv
 dv/tb/kl_sample_circuit.sv

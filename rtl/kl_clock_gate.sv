@@ -1,5 +1,7 @@
 // Clock gate
 
+`include "kl_assert.svh"
+
 module kl_clock_gate (
     input  logic clk_i,
     input  logic en_i,
@@ -25,6 +27,11 @@ module kl_clock_gate (
   end
 
   assign clk_o = clk_i & en_latch;
+
+  // Pass every edge in test
+  // Check the latch at the rising edge rather than clk_o, because the sampled
+  // value of clk_o there is always the low phase before the edge.
+  `KL_ASSERT(TestEnableOpensGate_A, test_en_i |-> en_latch, clk_i, 1'b1)
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ module kl_tb;
   logic trst_n = 1'b1;
   logic tck;
 
-  // Test enable, low in every test
+  // Test enable, low except in the test_enable test
   logic test_en = 1'b0;
 
   always begin
@@ -183,6 +183,13 @@ module kl_tb;
       .scan_out_o(sample_out)
   );
 
+  // Watch every clock gate
+  bind kl_clock_gate kl_gate_probe u_gate_probe (
+      .clk_i    (clk_i),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_o)
+  );
+
   kl_scoreboard u_sb (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -240,6 +247,7 @@ module kl_tb;
   `include "kl_test_diag.svh"
   `include "kl_test_abort.svh"
   `include "kl_test_tap.svh"
+  `include "kl_test_scan.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -312,6 +320,7 @@ module kl_tb;
       "tap_seed_schedule": test_tap_seed_schedule();
       "tap_reset_seed": test_tap_reset_seed();
       "start_collision": test_start_collision();
+      "test_enable": test_test_enable();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
 
