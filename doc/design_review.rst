@@ -122,3 +122,17 @@ in the README known issues.
      - HOLDOFF cycles must pass after the request falls, and the acknowledge
        must be seen low, before the request rises again.
      - unit bench ``unit_part`` (holdoff with a late acknowledge and an immediate restart) and top test ``quiesce_timeout``
+   * - DR-12
+     - When the SoC scans the flops of this block, every register behind a
+       clock gate keeps its value, because each gate had its test enable tied
+       low. The configuration gates took the inverted core reset as test
+       enable, so the reset reached a clock pin.
+     - high
+     - A static input ``test_en_i`` drives the test enable of every clock
+       gate, and no reset reaches a gate. The testbenches start with each
+       reset released, then assert and release it, so the reset values load
+       on a reset edge.
+     - top test ``test_enable`` (every gate passes every edge with
+       ``test_en_i`` high, checked by a probe and by an assertion in every
+       gate; its last step, a run with ``test_en_i`` high, is a known
+       failure) and ``make elab``

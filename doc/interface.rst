@@ -54,6 +54,12 @@ Outputs are driven from flops unless noted.
      - in
      - 1
      - TCK-domain reset, asynchronous, active low
+   * - ``test_en_i``
+     - in
+     - 1
+     - Test enable of every clock gate in the block, static. It must be low
+       in functional mode and during every BIST run, and is set by the SoC
+       only while it scans the flops of this block.
    * - ``psel_i``, ``penable_i``, ``pwrite_i``
      - in
      - 1
@@ -204,6 +210,21 @@ tester recovers it from the counters (see `TAP test data registers`_).
 No port accepts a transfer while the logic behind it is in reset. APB waits
 with ``pready_o`` low, and a TAP command that arrives while the core domain is
 in reset is dropped and flagged in the next capture.
+
+Test enable
+-----------
+
+Many registers of the block load through clock gates rather than enable
+multiplexers. While ``test_en_i`` is high, every clock gate passes every
+rising edge of its clock, so every register behind a gate loads on each edge
+of ``clk_i`` or ``tck_i`` and can be scanned by the SoC. No reset reaches a
+clock gate.
+
+The configuration registers then load the APB write data merged with the
+addressed register on every edge, and the counters and shadow registers of a
+run load on every edge too. You must therefore keep ``test_en_i`` low for the
+whole of a BIST run, and reset both domains after a scan before you program
+the block.
 
 Registers
 ---------

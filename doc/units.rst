@@ -8,7 +8,9 @@ timing that each side may rely on. The behaviour at the block's ports is in
 the interface specification.
 
 All units run on ``clk_i`` with the synchronized core reset, except the TCK
-half of ``kl_regs``. Pulses are high for exactly one cycle.
+half of ``kl_regs``. Pulses are high for exactly one cycle. The test enable
+``test_en_i`` goes from the block port straight to every unit that holds a
+clock gate (all but ``kl_part``), and inside it to the gates.
 
 Run control
 -----------

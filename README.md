@@ -57,6 +57,8 @@ registers. The RTL is SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz
   APB, the TAP, the partition reset and a capture timeout.
 - APB4 register port and two IEEE 1149.1 test data registers joined by a
   four-phase crossing, with pending flags and counters for tester recovery.
+- A static test enable (`test_en_i`) that opens every clock gate while the
+  SoC scans the flops of the block.
 
 ## Using it
 
@@ -179,6 +181,12 @@ Each line is a missed target, a feature not yet built, or a known weakness.
 - Not tested at the top level: a run end and an abort in the same cycle,
   an IRQ_STATUS clear meeting a new event (covered in the kl_regs unit bench
   only), and the X-injection feature of the ring chains in Verilator.
+- The top-level test `test_enable` fails in its last step, a run with
+  `test_en_i` held high. Every configuration register then loads the APB bus
+  on every edge, and the kl_part assertion QuiesceWaitBound_A fails before
+  the run ends. The specification forbids a run with `test_en_i` high. The
+  earlier steps pass (all 32 clock gates pass every edge while idle, and a
+  run with `test_en_i` low after the reset passes).
 - The sample-circuit runs are checked against signatures that the scoreboard
   builds from the observed unload, not against an independent model of the
   circuit's responses.
