@@ -85,7 +85,7 @@ in the README known issues.
      - medium
      - Mask banks load through clock gates, and the table generator picks a
        sparse primitive feedback polynomial (288 XORs in the update).
-     - ``make synth`` (11,255 cells flat, see the README) and the table generator's report of 288 XORs
+     - ``make synth`` (11,353 cells flat, see the README) and the table generator's report of 288 XORs
    * - DR-10
      - Cubes of 50 care bits are unsolvable for a 3-tap phase shifter 2 to 4%
        of the time, and a 25-bit comparator alone needs 26 of the 32 seeds.

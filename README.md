@@ -113,8 +113,8 @@ customer's figures.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | under 12,000 | 11,295 | `make synth` |
-| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +526.0 ps | `make synth` |
+| Cells without macros, flat synthesis | under 12,000 | 11,353 | `make synth` |
+| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +630.6 ps | `make synth` |
 | Cycles between patterns, L = 1, full rate, single capture / pair | L + 4 = 5 | 4 / 5 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, full rate, single / pair | 12 | 11 / 12 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, half rate, single / pair | 2 (L + 4) = 24 | 21 / 22 | `make test` (measure_pattern_cost) |
@@ -129,15 +129,15 @@ Per-unit cells from the hierarchical run of `make synth`:
 
 | Unit | Cells |
 |---|---|
-| kl_regs | 2,959 |
-| kl_xmask | 2,616 |
-| kl_prpg | 1,938 |
-| kl_sig | 1,503 |
-| kl_seq | 1,166 |
-| kl_diag | 812 |
+| kl_regs | 2,935 |
+| kl_xmask | 2,615 |
+| kl_prpg | 1,937 |
+| kl_sig | 1,502 |
+| kl_seq | 1,165 |
+| kl_diag | 811 |
 | kl_part | 392 |
 | two kl_rst_sync | 10 |
-| Sum, hierarchical (port buffers included) | 11,396 |
+| Sum, hierarchical (port buffers included) | 11,367 |
 
 The flat run is the instance figure. Its worst hold slack is +67.2 ps at the
 slow corner and +14.2 ps at the fast corner, both at the floorplan with
