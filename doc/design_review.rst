@@ -86,7 +86,7 @@ in the README known issues.
      - medium
      - Mask banks load through clock gates, and the table generator picks a
        sparse primitive feedback polynomial (288 XORs in the update).
-     - ``make synth`` (11,255 cells flat, see the README) and the table generator's report of 288 XORs
+     - ``make synth`` (11,353 cells flat, see the README) and the table generator's report of 288 XORs
    * - DR-10
      - Cubes of 50 care bits are unsolvable for a 3-tap phase shifter 2 to 4%
        of the time, and a 25-bit comparator alone needs 26 of the 32 seeds.
@@ -170,3 +170,17 @@ in the README known issues.
      - medium
      - kl_diag also closes its run on the run-end pulse from kl_part.
      - top test ``tables_after_quiesce_timeout``
+   * - DR-15
+     - When the SoC scans the flops of this block, every register behind a
+       clock gate keeps its value, because each gate had its test enable tied
+       low. The configuration gates took the inverted core reset as test
+       enable, so the reset reached a clock pin.
+     - high
+     - A static input ``test_en_i`` drives the test enable of every clock
+       gate, and no reset reaches a gate. The testbenches start with each
+       reset released, then assert and release it, so the reset values load
+       on a reset edge.
+     - top test ``test_enable`` (every gate passes every edge with
+       ``test_en_i`` high, checked by a probe and by an assertion in every
+       gate; its last step, a run with ``test_en_i`` high, is a known
+       failure) and ``make elab``

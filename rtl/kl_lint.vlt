@@ -3,3 +3,7 @@
 // Packages are imported whole, so most of their constants go unused in any
 // one module
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+
+// The reset pins also feed the test-mode bypass multiplexers of the reset
+// synchronizers, where they are data by design
+lint_off -rule SYNCASYNCNET -file "*kl_top.sv" -match "*rst_ni*"

@@ -1,8 +1,11 @@
 // Reset synchronizer
 
+`include "kl_assert.svh"
+
 module kl_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
+    input  logic test_en_i,
     output logic rst_no
 );
 
@@ -20,6 +23,11 @@ module kl_rst_sync (
     end
   end
 
-  assign rst_no = sync_q;
+  // Pass the reset pin straight through while the SoC scans this block, so
+  // that the reset of every flop is controlled from the pin
+  assign rst_no = test_en_i ? rst_ni : sync_q;
+
+  `KL_ASSERT(ReleaseAfterTwoEdges_A, !test_en_i && $rose(rst_no) |-> $past(rst_ni, 2), clk_i,
+             rst_ni)
 
 endmodule

@@ -9,6 +9,9 @@ module kl_top
     input logic tck_i,
     input logic trst_ni,
 
+    // Test
+    input logic test_en_i,
+
     // APB4
     input  logic                    psel_i,
     input  logic                    penable_i,
@@ -116,14 +119,16 @@ module kl_top
   logic            [FifoLevelWidth-1:0] fifo_level;
 
   kl_rst_sync u_core_rst_sync (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .test_en_i(test_en_i),
       .rst_no(core_rst_n)
   );
 
   kl_rst_sync u_tck_rst_sync (
-      .clk_i (tck_i),
+      .clk_i(tck_i),
       .rst_ni(trst_ni),
+      .test_en_i(test_en_i),
       .rst_no(tck_rst_n)
   );
 
@@ -157,6 +162,7 @@ module kl_top
       .rst_ni           (core_rst_n),
       .tck_i            (tck_i),
       .trst_ni          (tck_rst_n),
+      .test_en_i        (test_en_i),
       .psel_i           (psel),
       .penable_i        (penable),
       .pwrite_i         (pwrite),
@@ -230,6 +236,7 @@ module kl_top
   kl_seq u_seq (
       .clk_i          (clk_i),
       .rst_ni         (core_rst_n),
+      .test_en_i      (test_en_i),
       .cfg_i          (cfg),
       .start_i        (run_start),
       .go_i           (scan_ready),
@@ -255,6 +262,7 @@ module kl_top
   kl_prpg u_prpg (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
+      .test_en_i       (test_en_i),
       .cfg_i           (cfg),
       .start_i         (run_start),
       .abort_i         (run_abort),
@@ -275,6 +283,7 @@ module kl_top
   kl_xmask u_xmask (
       .clk_i     (clk_i),
       .rst_ni    (core_rst_n),
+      .test_en_i (test_en_i),
       .cfg_i     (cfg),
       .start_i   (run_start),
       .shift_i   (shift),
@@ -291,6 +300,7 @@ module kl_top
   kl_sig u_sig (
       .clk_i   (clk_i),
       .rst_ni  (core_rst_n),
+      .test_en_i(test_en_i),
       .start_i (run_start),
       .masked_i(masked),
       .tag_i   (masked_tag),
@@ -300,6 +310,7 @@ module kl_top
   kl_diag u_diag (
       .clk_i    (clk_i),
       .rst_ni   (core_rst_n),
+      .test_en_i(test_en_i),
       .cfg_i    (cfg),
       .start_i  (run_start),
       .abort_i  (run_abort),

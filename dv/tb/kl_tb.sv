@@ -6,9 +6,12 @@ module kl_tb;
 
   // Clocks and resets
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic trst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic trst_n = 1'b1;
   logic tck;
+
+  // Test enable, low except in the test_enable test
+  logic test_en = 1'b0;
 
   always begin
     #1176ps clk = 1'b1;
@@ -71,6 +74,7 @@ module kl_tb;
       .rst_ni          (rst_n),
       .tck_i           (tck),
       .trst_ni         (trst_n),
+      .test_en_i       (test_en),
       .psel_i          (psel),
       .penable_i       (penable),
       .pwrite_i        (pwrite),
@@ -179,6 +183,13 @@ module kl_tb;
       .scan_out_o(sample_out)
   );
 
+  // Watch every clock gate
+  bind kl_clock_gate kl_gate_probe u_gate_probe (
+      .clk_i    (clk_i),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_o)
+  );
+
   kl_scoreboard u_sb (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -236,6 +247,7 @@ module kl_tb;
   `include "kl_test_diag.svh"
   `include "kl_test_abort.svh"
   `include "kl_test_tap.svh"
+  `include "kl_test_scan.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -309,6 +321,7 @@ module kl_tb;
       "tap_seed_schedule": test_tap_seed_schedule();
       "tap_reset_seed": test_tap_reset_seed();
       "start_collision": test_start_collision();
+      "test_enable": test_test_enable();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
 
