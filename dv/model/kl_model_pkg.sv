@@ -407,4 +407,84 @@ package kl_model_pkg;
     return 1'b1;
   endfunction
 
+  // Sample circuit
+
+  localparam int unsigned SampleChainLen = 8;
+  localparam int unsigned SampleCells = NumChains * SampleChainLen;
+  localparam int unsigned SampleLanes = 16;
+  localparam int unsigned SampleCompares = 2;
+  localparam int unsigned SampleCompareChain = 8 * SampleLanes;
+  localparam int unsigned SampleFlagChain = SampleCompareChain + 4 * SampleCompares;
+
+  // Cell p of chain c, position 0 driving the scan output
+  typedef logic [NumChains-1:0][SampleChainLen-1:0] sample_state_t;
+  typedef logic [$clog2(SampleChainLen)-1:0] sample_position_t;
+
+  function automatic logic sample_cell(input sample_state_t state, input int unsigned index);
+    return state[index/SampleChainLen][index%SampleChainLen];
+  endfunction
+
+  // Read and write a 16-bit word held in two adjacent chains, low byte first
+  function automatic logic [15:0] sample_word(input sample_state_t state, input int unsigned chain);
+    return {state[chain+1], state[chain]};
+  endfunction
+
+  function automatic void sample_put_word(ref sample_state_t state, input int unsigned chain,
+                                          input logic [15:0] word);
+    state[chain]   = word[7:0];
+    state[chain+1] = word[15:8];
+  endfunction
+
+  // Compute the state after one capture
+  function automatic sample_state_t sample_next_state(input sample_state_t state);
+    sample_state_t next;
+    int unsigned upper;
+    int unsigned lower;
+    logic [15:0] product;
+    logic [15:0] sum;
+    logic [15:0] operand_x;
+    logic [15:0] operand_y;
+
+    // Apply rule 30 to every cell, neighbours by flop number around the ring
+    for (int unsigned i = 0; i < SampleCells; i++) begin
+      upper = (i + 1) % SampleCells;
+      lower = (i + SampleCells - 1) % SampleCells;
+      next[i/SampleChainLen][i%SampleChainLen] = sample_cell(state, upper) ^
+          (sample_cell(state, i) | sample_cell(state, lower));
+    end
+
+    // Overwrite the product and sum words of each lane, eight chains a lane
+    for (int unsigned lane = 0; lane < SampleLanes; lane++) begin
+      int unsigned chain = 8 * lane;
+      product = 16'(state[chain]) * 16'(state[chain+1]);
+      sum = sample_word(state, chain + 4) + sample_word(state, chain + 2);
+      sample_put_word(next, chain + 4, product);
+      sample_put_word(next, chain + 6, sum);
+    end
+
+    // Set the two equality flags from the x and y words
+    for (int unsigned k = 0; k < SampleCompares; k++) begin
+      operand_x = sample_word(state, SampleCompareChain + 4 * k);
+      operand_y = sample_word(state, SampleCompareChain + 4 * k + 2);
+      next[SampleFlagChain][k] = operand_x == operand_y;
+    end
+    return next;
+  endfunction
+
+  // Apply one capture, or a launch and a capture for a pulse pair
+  function automatic sample_state_t sample_response(input sample_state_t load,
+                                                    input capture_e capture);
+    sample_state_t response = sample_next_state(load);
+    if (capture == CaptureLoc) response = sample_next_state(response);
+    return response;
+  endfunction
+
+  // Write one position of every chain
+  function automatic void sample_put_position(
+      ref sample_state_t state, input sample_position_t position, input chain_vec_t bits);
+    for (int unsigned c = 0; c < NumChains; c++) begin
+      state[c][position] = bits[c];
+    end
+  endfunction
+
 endpackage
