@@ -72,6 +72,13 @@ configuration take it by ``const ref``.
        cells whose capture keeps the loaded values
    * - ``export_patterns(cfg, path)``
      - Writes every load of the run for fault grading (see below)
+   * - ``sample_next_state(s)``
+     - State of the sample circuit after one capture
+   * - ``sample_response(s, capture)``
+     - Response to load s, one capture for ``CaptureStuck`` and two (launch,
+       then capture) for ``CaptureLoc``
+   * - ``sample_put_position(s, j, v)``
+     - Writes the 400-bit vector v into position j of every chain
 
 Mask range 0 starts at pattern 0 whatever its descriptor holds. A descriptor
 whose first pattern is not greater than that of the range before it ends the
@@ -82,6 +89,28 @@ exactly L cells, position 0 being the cell that drives ``scan_out_i``, as a
 shift register does. A partition that holds its load therefore unloads each
 pattern in load order, and ``predict_hold_signatures`` absorbs the loads of
 pattern p in that order.
+
+Sample circuit
+~~~~~~~~~~~~~~
+
+The sample circuit is modelled at word level in ``kl_model_pkg``, with no
+code shared with the circuit in ``dv/tb``. A state is a ``sample_state_t``, in which
+``s[c][j]`` is position j of chain c (flop 8 c + j of the circuit). Every cell
+takes rule 30 of its neighbours in flop order around the ring of 3,200 flops,
+except the cells below, which hold words with bit 0 in the lower chain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chains
+     - Next value
+   * - 8 k + 4 and 8 k + 5, lane k = 0 to 15
+     - Product of the bytes in chains 8 k and 8 k + 1
+   * - 8 k + 6 and 8 k + 7
+     - Sum modulo 2^16 of the product word (8 k + 4) and the addend word
+       (8 k + 2)
+   * - 136, positions 0 and 1
+     - 1 when word 128 equals word 130, and when word 132 equals word 134
 
 Pattern file
 ~~~~~~~~~~~~
@@ -143,6 +172,52 @@ none.
 Compare ``predicted_signature(i)`` with the golden value that your partition
 model implies (``predict_hold_signatures`` for a holding partition) and with
 LAST_SIG or the dumped golden table of the block.
+
+Response check
+--------------
+
+``kl_response_check`` (``dv/tb``) compares every unload of a sample-circuit
+run with the model, so a capture on the wrong edge or a wrong number of
+capture pulses fails the test even though the signatures are built from the
+observed unload. It watches ``scan_out_i``, ``scan_shift_en_i``,
+``scan_mode_i`` and the core reset. The testbench arms it in
+``prepare_models`` with ``configure(cfg, use_sample)``, and it stays idle for
+runs on the ring chains.
+
+The load of each pattern is taken from the model's ``run_iter_next``, not
+from ``scan_in_o``, with the bit of load edge j in position j. After the last
+load edge the expected response is ``sample_response(load, capture_mode)``.
+At unload edge j, bit c of ``scan_out_i`` must equal position j of chain c.
+Masked chains are checked too, because masking acts inside the block. The
+sample circuit has chains of 8 flops, so an armed run with another chain
+length is an error.
+
+The check runs in every test that selects the sample circuit:
+``stuck_at_full``, ``stuck_at_half``, ``stuck_at_quarter``, ``loc_sample``,
+``sample_masked`` and ``topoff``. ``sample_masked`` applies pulse pairs at half
+rate under three mask ranges, the second of which blocks every chain.
+
+Each chain that differs in a pattern is one error, and the first eight are
+printed with the pattern, the chain and both values, position 7 first::
+
+    kl_response_check: ERROR at 1252972: pattern 0 chain 0: expected 01001110, seen 01110010 (positions 7 to 0)
+
+The errors of every run in the test are added to the test's total, and the
+first one gives the ``TEST FAILED: response:`` reason. When scan mode falls
+the checker prints how many responses it compared. ``do_sample_run`` requires
+that count to equal P.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Result
+   * - ``configure(cfg, enable)``
+     - Arms the check for the next run when enable is 1
+   * - ``error_count()``
+     - Errors since the start of the test
+   * - ``responses_checked()``
+     - Responses compared in the current or last run
 
 Signature check
 ---------------

@@ -1,6 +1,7 @@
 +incdir+dv/tests
 dv/model/kl_model_pkg.sv
 dv/tb/kl_scoreboard.sv
+dv/tb/kl_response_check.sv
 dv/tb/kl_sample_logic.sv
 dv/tb/kl_sample_circuit.sv
 dv/tb/kl_ring_chains.sv

@@ -189,6 +189,14 @@ module kl_tb;
       .scan_mode_i    (scan_mode)
   );
 
+  kl_response_check u_response (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .scan_out_i     (scan_out),
+      .scan_shift_en_i(scan_shift_en),
+      .scan_mode_i    (scan_mode)
+  );
+
   // Test state
   string test_name = "smoke";
   int unsigned test_seed = 1;
@@ -236,6 +244,7 @@ module kl_tb;
   `include "kl_test_diag.svh"
   `include "kl_test_abort.svh"
   `include "kl_test_tap.svh"
+  `include "kl_test_response.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -243,16 +252,18 @@ module kl_tb;
     string reason;
     sb_errors += u_sb.error_count();
     total = check_errors + sb_errors + u_apb.error_count + u_cc.error_count +
-        u_part.error_count + u_tap.error_count;
-    $display("summary: checks %0d, scoreboard %0d, apb %0d, cc %0d, part %0d, tap %0d",
-             check_errors, sb_errors, u_apb.error_count, u_cc.error_count, u_part.error_count,
-             u_tap.error_count);
+        u_part.error_count + u_tap.error_count + u_response.error_count();
+    $display(
+        "summary: checks %0d, scoreboard %0d, apb %0d, cc %0d, part %0d, tap %0d, response %0d",
+        check_errors, sb_errors, u_apb.error_count, u_cc.error_count, u_part.error_count,
+        u_tap.error_count, u_response.error_count());
     if (total == 0) begin
       $display("TEST PASSED");
       $finish;
       return;
     end
     if (first_failure != "") reason = first_failure;
+    else if (u_response.first_error != "") reason = {"response: ", u_response.first_error};
     else if (u_apb.first_error != "") reason = {"apb: ", u_apb.first_error};
     else if (u_cc.first_error != "") reason = {"cc: ", u_cc.first_error};
     else if (u_part.first_error != "") reason = {"part: ", u_part.first_error};
@@ -296,6 +307,7 @@ module kl_tb;
       "linearity": test_linearity();
       "dump_compare": test_dump_compare();
       "loc_sample": test_loc_sample();
+      "sample_masked": test_sample_masked();
       "abort_apb": test_abort_apb();
       "abort_part_pair": test_abort_part_pair();
       "part_reset_answer": test_part_reset_answer();

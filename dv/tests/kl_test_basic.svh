@@ -53,6 +53,9 @@ task automatic do_sample_run(input run_cfg_t cfg, input string label);
   check(u_sb.error_count() == 0, $sformatf("%s: scoreboard errors", label));
   check(u_sb.intervals_done() == intervals, $sformatf(
         "%s: %0d intervals, expected %0d", label, u_sb.intervals_done(), intervals));
+  check(u_response.responses_checked() == cfg.pattern_count, $sformatf(
+        "%s: %0d responses compared with the sample model, expected %0d", label,
+        u_response.responses_checked(), cfg.pattern_count));
   outcome.status = StatusPassed;
   outcome.irq_status = IrqDone;
   outcome.fail_map = '0;

@@ -338,6 +338,7 @@ task automatic prepare_models(input run_cfg_t cfg);
   u_cc.clear_stats();
   sb_errors += u_sb.error_count();
   u_sb.configure(cfg);
+  u_response.configure(cfg, use_sample);
 endtask
 
 // Write START and check that the run begins
