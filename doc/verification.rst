@@ -219,6 +219,33 @@ that count to equal P.
    * - ``responses_checked()``
      - Responses compared in the current or last run
 
+Capture count faults
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/bfm_faults/run.sh`` shows that the response check catches a wrong
+capture count. It copies ``kl_cc_bfm`` into ``build/bfm_faults`` and plants a
+deliberate test bug in the copy only. With ``+cc_swap_capture`` the copy
+answers a pulse-pair request with one capture pulse and a single-capture
+request with a pair of two, each with the acknowledge timing of the type it
+pretends to serve, so the window checks of the model stay quiet. The script
+builds the testbench from the copy and runs the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Must end with
+   * - ``loc_sample``
+     - TEST PASSED with 256 of 256 responses compared
+   * - ``loc_sample +cc_swap_capture``
+     - TEST FAILED with the response check as the reason
+   * - ``stuck_at_full +cc_swap_capture``
+     - TEST FAILED with the response check as the reason
+
+``scripts/run_tests.py`` runs the script as the entry ``unit_bfm_faults``,
+which reads its ``N passed, M failed`` line. The script builds a second
+testbench and takes several minutes.
+
 Signature check
 ---------------
 
