@@ -160,17 +160,19 @@ module kl_gls_xtb;
              "the TDR shift registers are not reset");
   endfunction
 
-  // One APB read, driven on the falling edge
+  // One APB read, driven just after the rising edge that it follows
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic error,
                           output bit timed_out);
     int unsigned waits = 0;
     timed_out = 1'b0;
-    @(negedge clk_i);
+    @(posedge clk_i);
+    #0.2;
     psel_i = 1'b1;
     penable_i = 1'b0;
     pwrite_i = 1'b0;
     paddr_i = addr;
-    @(negedge clk_i);
+    @(posedge clk_i);
+    #0.2;
     penable_i = 1'b1;
     forever begin
       @(posedge clk_i);
@@ -185,7 +187,7 @@ module kl_gls_xtb;
     end
     data  = prdata_o;
     error = pslverr_o;
-    @(negedge clk_i);
+    #0.2;
     psel_i = 1'b0;
     penable_i = 1'b0;
     paddr_i = '0;
