@@ -9,7 +9,7 @@ MODELS_F := dv/models.f
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_lint.vlt
 
-.PHONY: all ci lint test elab synth grade mutants mutants-ci tables format format-check clean
+.PHONY: all ci lint test elab formal synth grade mutants mutants-ci tables format format-check clean
 
 all: lint test elab
 
@@ -41,6 +41,10 @@ test:
 elab:
 	bash scripts/elab.sh
 
+# SymbiYosys proofs at small sizes, four at a time
+formal:
+	python3 scripts/run_formal.py -j 4
+
 # ASAP7 synthesis with the stock OpenROAD flow
 synth:
 	bash syn/run_synth.sh
@@ -56,7 +60,8 @@ mutants:
 mutants-ci:
 	python3 scripts/mutants.py run --ci
 
-FORMAT_FILES := rtl/*.sv dv/tb/*.sv dv/bfm/*.sv dv/model/*.sv dv/xtb/*.sv dv/unit/*/*.sv
+FORMAT_FILES := rtl/*.sv dv/tb/*.sv dv/bfm/*.sv dv/model/*.sv dv/xtb/*.sv dv/unit/*/*.sv \
+  dv/formal/*.sv formal/*.sv
 
 format:
 	verible-verilog-format --inplace $(FORMAT_FILES)

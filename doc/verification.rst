@@ -202,3 +202,210 @@ not depend on the design.
    * - Scoreboard
      - Clean run, unload error confined to its interval, load error, early
        end, extra shifts, ``scan_en_o`` low, FIFO seeds with a blocking mask
+
+Formal proofs
+-------------
+
+The proofs check the properties that simulation misses most easily: order
+and loss in the TAP seed FIFO, replay across the TCK crossing, the capture
+handshake, the abort bound, masking and the pattern spacing. Each one is a
+SymbiYosys job in ``formal/`` with a harness module that drives the unit from
+free inputs, constrained only by the protocol of the units around it. Run
+them with::
+
+    make formal
+
+The target runs the six jobs four at a time and prints one line per proof
+with its result (PASS, FAIL or UNKNOWN), its depth and its time. It fails
+unless every proof passes. A proof that times out after 240 s counts as
+UNKNOWN and fails the target. Logs and traces are kept in ``build/formal``.
+
+Small sizes
+~~~~~~~~~~~
+
+The datapath units take their sizes from ``kl_pkg``. The script writes a copy
+of ``rtl/kl_pkg.sv`` into ``build/formal`` with the values below and stops if
+any of them is no longer defined there, so the product package is never
+changed. The PRPG, compactor and GLFSR keep their full widths, because their
+tables are generated for 64 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Product
+     - Proofs
+   * - ``NumChains``
+     - 400
+     - 72
+   * - ``LenWidth``, ``PatWidth``, ``IntvWidth``
+     - 10, 21, 6
+     - 3, 4, 2
+   * - ``TimeoutWidth``, ``HoldoffWidth``, ``TapCountWidth``
+     - 16, 8, 16
+     - 5, 3, 4
+   * - ``TableSeeds``, ``FifoSeeds``, ``FifoLevelWidth``
+     - 64, 64, 7
+     - 4, 4, 3
+   * - ``SeedRamWords``, ``FifoBaseWord``
+     - 128, 64
+     - 8, 4
+   * - ``MaskSets``, ``MaskRanges``
+     - 16, 16
+     - 2, 2
+   * - ``MaskRamWords``, ``MaskRamDataWidth``, ``MaskDescWord``
+     - 64, 256, 32
+     - 8, 64, 4
+
+The mask word stays wider than one 32-bit lane and narrower than the chain
+count, so ``kl_xmask`` keeps two descriptors per word and splits a mask set
+over two words as in the product.
+
+The proofs replace ``kl_ram_sp`` with ``formal/kl_ram_sp.sv``, a single-port
+RAM of any size whose output is free after a write and whose contents are 0
+at power-up. All jobs except the crossing run on one clock. Yosys turns every
+``kl_clock_gate`` into a clock enable (``formalff -declockgate``), so the
+gated registers keep their behaviour. The crossing job runs ``clk_i`` and
+``tck_i`` as two free clocks (``multiclock on``) with both resets free, each
+released through ``kl_rst_sync`` as in ``kl_top``. Every harness starts in
+reset and holds a free legal configuration for the whole proof. Once
+``test_en_i`` reaches the units, each harness ties it to 0 in the unit's port
+list.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Units
+     - Properties
+     - Engine and depth
+   * - ``fifo``
+     - ``kl_prpg``
+     - A seed of free choice, accepted into the FIFO, is the seed that the
+       PRPG loads once every seed accepted before it has been loaded. No
+       reseed happens with nothing accepted. A seed is dropped only when the
+       FIFO held 4 seeds. Pushes, table accesses, reseeds, starts, aborts,
+       run ends and resets are free within their protocols.
+     - smtbmc (yices), bounded, 18 cycles
+   * - ``cdc``
+     - ``kl_cmd_cdc``, ``kl_tdr``
+     - The core starts a command or pushes a seed only when the TCK side has
+       sent a new one since the last take and since the last core reset. The
+       TCK side takes an answer only after the core took the command or seed.
+       The bundled data stays stable while the TCK request is up and while the
+       core works on it.
+     - smtbmc (yices), bounded, 34 steps of either clock
+   * - ``capture``
+     - ``kl_seq``
+     - ``cc_req_o`` rises only on an edge that sampled ``cc_ack_i`` low, is
+       held until the acknowledge or the timeout flag, falls on the
+       acknowledge, lasts at most CC_TIMEOUT cycles, keeps ``cc_loc_o``
+       stable, and never meets a shift or ``scan_en_o``. The clock controller,
+       aborts and readies are free.
+     - abc pdr, unbounded
+   * - ``abort``
+     - ``kl_part``, ``kl_seq``
+     - BUSY falls within CC_TIMEOUT + max(QUIESCE_TIMEOUT, RESET_TIMEOUT) + 16
+       cycles of the accepted abort. No shift edge comes later than 2 cycles
+       after it and ``scan_en_o`` does not rise again. ``part_rst_req_o``
+       rises only after ``scan_mode_o`` has risen and fallen, isolation is
+       released with the quiesce and reset requests, and the quiesce request
+       falls only after its acknowledge or timeout. The harness accepts aborts
+       as ``kl_regs_file`` does. Partition, clock controller and readies are
+       free.
+     - abc pdr, unbounded, all properties decided
+   * - ``mask``
+     - ``kl_seq``, ``kl_xmask``, ``kl_sig``
+     - With every mask set blocking one chain of free choice, and only that
+       chain driven, the signature stays 0. Table writes are free except for
+       the blocking bit. Because the compactor and GLFSR are linear, the
+       blocked chain therefore has no effect on any signature.
+     - abc pdr, unbounded
+   * - ``spacing``
+     - ``kl_seq``
+     - With S = 1, no abort, ready seeds and a clock controller that answers
+       in the cycle after the request (one cycle later for a pulse pair),
+       the first shift edges of two patterns are at most (L + 4) K cycles
+       apart.
+     - abc pdr, unbounded
+
+What the proofs leave out:
+
+* The sizes above. Counters wider than these, 64 seeds and 400 chains are
+  covered by simulation only.
+* ``fifo`` and ``cdc`` are bounded. The FIFO depth fills and overflows the
+  four-seed FIFO but does not cover several runs back to back. The crossing
+  depth covers one command or seed round trip with a reset of either side.
+* ``fifo`` compares one bit of every byte of the seed, each at a different
+  position, because the seed path moves whole bytes and never looks at
+  their value.
+* ``spacing`` checks the distance when the next pattern starts. It does not
+  prove that the next pattern starts at all, and it does not cover windows
+  that wait for a deterministic seed or a slower clock controller.
+* ``mask`` does not check that the right mask set is chosen for each range.
+* ``cdc`` takes the TCK load and answer events from inside ``kl_tdr``
+  (``cmd_load``, ``seed_load``, ``cmd_answer``, ``seed_answer``), so a
+  rename there needs the same change in the harness.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Result
+     - Time on 4 cores
+   * - ``capture``
+     - PASS
+     - 15 s
+   * - ``spacing``
+     - PASS
+     - 77 s
+   * - ``mask``
+     - PASS
+     - 219 s
+   * - ``fifo``
+     - PASS, 18 cycles
+     - 102 s
+   * - ``abort``
+     - FAIL (``AbortBound_A``), the other six properties proved
+     - 78 s
+   * - ``cdc``
+     - FAIL (``SeedNoReplay_A``)
+     - 105 s
+
+``abort`` fails because the exit waits up to RESET_TIMEOUT cycles for a stale
+``part_rst_ack_i`` to fall and then up to RESET_TIMEOUT cycles more for the
+new acknowledge, so an abort can take about CC_TIMEOUT + 2 RESET_TIMEOUT
+cycles. The trace has RESET_TIMEOUT = 16 and needs 33 cycles against a bound
+of 33.
+
+``cdc`` fails when a second core reset comes while the TCK echo of the first
+one is still high. The core takes that old echo as the answer to its new
+notice, clears the notice, and then starts a seed request that the TCK side
+has already reported as dropped, with the data of the next seed. That next
+seed is pushed again when its own request arrives. With ``--keep-going`` the
+same trace also fails ``CmdNoReplay_A`` and ``SeedStableInCore_A``.
+
+A planted fault was applied to a copy of the RTL for each passing job and was
+found: a timer loaded with CC_TIMEOUT + 1 and a request raised without the
+acknowledge check (``capture``), an unmasked ``masked_o`` (``mask``).
+
+Concurrent copies
+~~~~~~~~~~~~~~~~~
+
+``dv/formal/kl_formal_sva.sv`` holds the same properties as concurrent
+assertions and binds them into ``kl_seq``, ``kl_prpg``, ``kl_xmask``,
+``kl_regs`` and ``kl_top``. ``dv/tb.f`` includes it, so every top-level test
+runs them. They differ from the harnesses where simulation has no free
+choice:
+
+* The FIFO check tracks the oldest accepted seed, then the next one.
+* The spacing check is armed only for patterns whose window did not wait
+  for a seed and whose clock controller answered as in the proof.
+* The masking check looks at the compactor input: no valid unload carries a
+  1 on a chain that the active mask blocks.

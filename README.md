@@ -100,6 +100,7 @@ It runs `make lint`, `make test`, `make elab` and `make mutants-ci`.
 | `make test` | Unit benches, model self-test, top-level regression, galois signature check |
 | `make elab` | Yosys reads the design; no latch outside the clock gate, no loop, undriven or multiply driven net |
 | `make mutants-ci` | The mutants of the units whose own tests pass |
+| `make formal` | Six SymbiYosys proofs at small sizes, one result line each (outside CI) |
 | `make synth` | ASAP7 synthesis and floorplan timing with the stock flow; cells per unit and worst slack |
 | `make grade` | Fault grading of the sample circuit (outside CI) |
 | `make tables` | Regenerates rtl/kl_tables_pkg.sv |
@@ -152,7 +153,13 @@ Each line is a missed target, a feature not yet built, or a known weakness.
   aim (`bash .ci/run`): lint about 2 minutes, the top-level testbench about 3
   minutes to compile, the key-on run about 8 minutes, and the 30 mutants
   about 5 minutes.
-- The coverage and formal targets and `make pnr` are not built yet.
+- The coverage target and `make pnr` are not built yet.
+- `make formal` fails two of its six proofs. An abort can take about
+  CC_TIMEOUT + 2 RESET_TIMEOUT cycles, against the specified
+  CC_TIMEOUT + max(QUIESCE_TIMEOUT, RESET_TIMEOUT) + 16, when a stale
+  `part_rst_ack_i` is high at the exit (`abort`). A second core reset while
+  the TCK echo of the first is still high lets the core push a seed that the
+  TDR reported as dropped, and push the next seed twice (`cdc`).
 - Icarus 13 does not compile four RTL files (kl_regs_file, kl_cmd_cdc,
   kl_tdr, kl_sig). The X test (`dv/xtb`) passes them through Yosys first,
   which is more pessimistic about X than the RTL.
