@@ -8,4 +8,5 @@ dv/bfm/kl_apb_bfm.sv
 dv/bfm/kl_cc_bfm.sv
 dv/bfm/kl_part_bfm.sv
 dv/bfm/kl_tap_bfm.sv
+dv/formal/kl_formal_sva.sv
 dv/tb/kl_tb.sv
