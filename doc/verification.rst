@@ -353,30 +353,32 @@ What the proofs leave out:
 Results
 ~~~~~~~
 
+The whole target took 112 s on 4 cores.
+
 .. list-table::
    :header-rows: 1
 
    * - Job
      - Result
-     - Time on 4 cores
+     - Time
    * - ``capture``
      - PASS
-     - 15 s
+     - 12 s
    * - ``spacing``
      - PASS
-     - 77 s
+     - 78 s
    * - ``mask``
      - PASS
-     - 219 s
+     - 100 s
    * - ``fifo``
      - PASS, 18 cycles
-     - 102 s
+     - 53 s
    * - ``abort``
      - FAIL (``AbortBound_A``), the other six properties proved
-     - 78 s
+     - 28 s
    * - ``cdc``
      - FAIL (``SeedNoReplay_A``)
-     - 105 s
+     - 76 s
 
 ``abort`` fails because the exit waits up to RESET_TIMEOUT cycles for a stale
 ``part_rst_ack_i`` to fall and then up to RESET_TIMEOUT cycles more for the
@@ -391,9 +393,11 @@ has already reported as dropped, with the data of the next seed. That next
 seed is pushed again when its own request arrives. With ``--keep-going`` the
 same trace also fails ``CmdNoReplay_A`` and ``SeedStableInCore_A``.
 
-A planted fault was applied to a copy of the RTL for each passing job and was
-found: a timer loaded with CC_TIMEOUT + 1 and a request raised without the
-acknowledge check (``capture``), an unmasked ``masked_o`` (``mask``).
+A planted fault was applied to a copy of the RTL for each passing job, and
+the job found it: a capture timer loaded with CC_TIMEOUT + 1 and a request
+raised without the acknowledge check (``capture``), one more settle cycle
+(``spacing``), ``masked_o`` without the mask (``mask``), and a FIFO read one
+slot after the head (``fifo``).
 
 Concurrent copies
 ~~~~~~~~~~~~~~~~~
@@ -409,3 +413,7 @@ choice:
   for a seed and whose clock controller answered as in the proof.
 * The masking check looks at the compactor input: no valid unload carries a
   1 on a chain that the active mask blocks.
+
+All 34 top-level tests of the regression list except ``measure_keyon`` were
+run with the copies bound, and none of them fired. A copy of the file with a
+planted fault in ``RequestQuiet_A`` fired in the ``smoke`` test.

@@ -22,6 +22,7 @@ module kl_seq_sva
 
   logic [TimeoutWidth:0] req_cycles_q;
   logic [2:0] ack_wait_q;
+  logic ack_late_q;
   logic window_q;
   logic armed_q;
   logic prompt_q;
@@ -29,12 +30,15 @@ module kl_seq_sva
   logic [15:0] since_q;
   logic [15:0] limit;
   logic first_shift;
+  logic slow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_cycles_q <= '0;
       ack_wait_q   <= '0;
+      ack_late_q   <= 1'b0;
     end else begin
+      ack_late_q   <= cc_ack_i && !cc_req_o;
       req_cycles_q <= cc_req_o ? req_cycles_q + 1'b1 : '0;
       ack_wait_q   <= (cc_req_o && !cc_ack_i) ? ack_wait_q + 3'd1 : '0;
     end
@@ -45,6 +49,8 @@ module kl_seq_sva
   // after the request (one later for a pair) and for a window that does not
   // wait for a seed, so any other window disarms the check.
   assign first_shift = scan_shift_en_o && (window_q || loads_q == '0);
+  assign slow = stalled_i || (cc_req_o && !cc_ack_i && ack_wait_q >= (cc_loc_o ? 3'd2 : 3'd1))
+              || (cc_ack_i && !cc_req_o && ack_late_q);
   assign limit = (16'(cfg_i.chain_len) + 16'd4) << cfg_i.shift_rate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -64,16 +70,13 @@ module kl_seq_sva
       if (cc_req_o) window_q <= 1'b1;
       else if (scan_shift_en_o) window_q <= 1'b0;
       if (since_q != '1) since_q <= since_q + 16'd1;
-      if (stalled_i || (cc_req_o && !cc_ack_i && ack_wait_q >= (cc_loc_o ? 3'd2 : 3'd1))
-          || (cc_ack_i && !cc_req_o && !window_q)) begin
-        prompt_q <= 1'b0;
-      end
       if (first_shift) begin
         loads_q  <= loads_q + 1'b1;
         since_q  <= 16'd1;
         armed_q  <= 1'b1;
-        prompt_q <= cfg_i.se_settle == 2'd1;
+        prompt_q <= cfg_i.se_settle == 2'd1 && !slow;
       end
+      if (slow && !first_shift) prompt_q <= 1'b0;
       if (idle_o) armed_q <= 1'b0;
     end
   end
