@@ -414,6 +414,6 @@ choice:
 * The masking check looks at the compactor input: no valid unload carries a
   1 on a chain that the active mask blocks.
 
-All 34 top-level tests of the regression list except ``measure_keyon`` were
+The 34 top-level tests of the regression list other than ``measure_keyon`` were
 run with the copies bound, and none of them fired. A copy of the file with a
 planted fault in ``RequestQuiet_A`` fired in the ``smoke`` test.
