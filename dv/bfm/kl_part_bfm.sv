@@ -22,6 +22,7 @@ module kl_part_bfm (
   int unsigned quiesce_fall_latency = 1;
   bit quiesce_hang = 1'b0;
   bit quiesce_late = 1'b0;
+  bit quiesce_stuck = 1'b0;
 
   // Reset acknowledge
   int unsigned reset_rise_latency = 3;
@@ -97,6 +98,7 @@ module kl_part_bfm (
     quiesce_fall_latency = 1;
     quiesce_hang = 1'b0;
     quiesce_late = 1'b0;
+    quiesce_stuck = 1'b0;
     reset_rise_latency = 3;
     reset_fall_latency = 1;
     reset_hang = 1'b0;
@@ -145,6 +147,11 @@ module kl_part_bfm (
     end else if (quiesce_fall_pending && cycle + 1 >= quiesce_fall_due) begin
       quiesce_ack_o <= 1'b0;
       quiesce_fall_pending <= 1'b0;
+    end
+
+    // Hold the acknowledge high whatever the request does
+    if (quiesce_stuck) begin
+      quiesce_ack_o <= 1'b1;
     end
   end
 

@@ -236,6 +236,7 @@ module kl_tb;
   `include "kl_test_diag.svh"
   `include "kl_test_abort.svh"
   `include "kl_test_tap.svh"
+  `include "kl_test_corner.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -308,6 +309,13 @@ module kl_tb;
       "tap_seed_schedule": test_tap_seed_schedule();
       "tap_reset_seed": test_tap_reset_seed();
       "start_collision": test_start_collision();
+      "tap_seed_stream": test_tap_seed_stream();
+      "intervals_64": test_intervals_64();
+      "end_abort_meet": test_end_abort_meet();
+      "irq_clear_meet": test_irq_clear_meet();
+      "reset_alone": test_reset_alone();
+      "quiesce_ack_stuck": test_quiesce_ack_stuck();
+      "seed_overrun_start": test_seed_overrun_start();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
 
