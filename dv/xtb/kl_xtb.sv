@@ -551,6 +551,89 @@ module kl_xtb;
     report($sformatf("L%0d_masked_sig_nonzero", length), last[1] !== '0, "LAST_SIG is 0");
   endtask
 
+  // Every chain masked and driving X, 0 or 1 at every edge
+  task automatic all_masked_case(input int unsigned length, input int unsigned patterns,
+                                 input int unsigned interval);
+    logic [63:0] last_sig;
+    logic [63:0] value;
+    logic [31:0] status;
+    logic fills[3];
+    string name;
+    int unsigned stale;
+    bit known;
+    bit zero;
+    bit same;
+
+    // Two ranges, both blocking all 400 chains
+    chain_len = length;
+    pattern_count = patterns;
+    interval_len = interval;
+    seed_count = 1;
+    reseed_start = 0;
+    seeds[0] = 64'hFEDC_BA98_7654_3210 ^ 64'(length);
+    mask_ranges = 2;
+    dump_mode = 1'b1;
+    clear_descriptors();
+    range_first[1] = patterns / 2;
+    range_set[0]   = 3;
+    range_set[1]   = 9;
+    program_config();
+    write_mask_set(3, '1);
+    write_mask_set(9, '1);
+    write_descriptors();
+    $display("xtb: L %0d P %0d I %0d, all 400 chains masked and forced", length, patterns,
+             interval);
+
+    // Dump with the chains at X, 0 and 1
+    fills = '{1'bx, 1'b0, 1'b1};
+    for (int f = 0; f < 3; f++) begin
+      ring_setup(length, '1, fills[f]);
+      dump_run(last_sig, status, stale);
+      last[f] = last_sig;
+      for (int unsigned i = 0; i < intervals(); i++) begin
+        sigs[f][i] = dumped[i];
+      end
+      name  = $sformatf("L%0d_all_masked_%b", length, fills[f]);
+      known = !$isunknown(last[f]);
+      zero  = last[f] === '0;
+      for (int unsigned i = 0; i < intervals(); i++) begin
+        known &= !$isunknown(sigs[f][i]);
+        zero &= sigs[f][i] === '0;
+      end
+      report({name, "_known"}, known, $sformatf("LAST_SIG %h, golden 0 %h", last[f], sigs[f][0]));
+      report({name, "_zero"}, zero, $sformatf("LAST_SIG %h, golden 0 %h", last[f], sigs[f][0]));
+      report({name, "_written"}, stale == 0 && last[f] === sigs[f][intervals()-1], $sformatf(
+             "%0d entries not written, LAST_SIG %h", stale, last[f]));
+      report({name, "_status"}, status[StDone] === 1'b1 && status[StPass] === 1'b1, $sformatf(
+             "STATUS %h", status));
+    end
+    for (int f = 1; f < 3; f++) begin
+      same = 1'b1;
+      for (int unsigned i = 0; i < intervals(); i++) begin
+        same &= sigs[f][i] === sigs[0][i];
+      end
+      report($sformatf("L%0d_all_masked_x_equals_%b", length, fills[f]), same, $sformatf(
+             "golden 0 %h with X, %h with %b", sigs[0][0], sigs[f][0], fills[f]));
+    end
+
+    // Compare against zero goldens with the chains at X
+    dump_mode = 1'b0;
+    program_config();
+    for (int unsigned i = 0; i < intervals(); i++) begin
+      apb_write64(WinGoldenBase + 12'(8 * i), 64'h0);
+    end
+    ring_setup(length, '1, 1'bx);
+    run_block(status);
+    apb_read64(RegLastSigLo, last_sig);
+    report($sformatf("L%0d_all_masked_x_compare", length),
+           status[StDone] === 1'b1 && status[StPass] === 1'b1 && status[StFail] === 1'b0 &&
+           last_sig === '0,
+           $sformatf("STATUS %h, LAST_SIG %h", status, last_sig));
+    apb_read64(WinGoldenBase, value);
+    report($sformatf("L%0d_all_masked_golden_kept", length), value === '0, $sformatf(
+           "golden 0 %h after a compare run", value));
+  endtask
+
   // Sample circuit run for the fault verdicts and the top-off seeds
   task automatic sample_case();
     string golden_path;
@@ -648,6 +731,8 @@ module kl_xtb;
     if (test == "xmask") begin
       x_mask_case(8, 12, 4);
       x_mask_case(1, 24, 8);
+      all_masked_case(8, 12, 4);
+      all_masked_case(3, 40, 1);
     end else if (test == "sample") begin
       sample_case();
     end else begin
