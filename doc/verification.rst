@@ -202,3 +202,65 @@ not depend on the design.
    * - Scoreboard
      - Clean run, unload error confined to its interval, load error, early
        end, extra shifts, ``scan_en_o`` low, FIFO seeds with a blocking mask
+
+Top-level tests
+---------------
+
+The top-level testbench ``kl_tb`` (``dv/tb``) runs one test per simulation,
+chosen with ``+test=<name>``. Every test sets its own cycle watchdog and ends
+with ``TEST PASSED`` or ``TEST FAILED``. ``dv/tests/cases/regression.list``
+names the tests that ``make test`` runs, and
+``dv/tests/cases/known_failures.list`` names those that fail on the current
+design, each with its reason. You can run a few of them without the rest::
+
+    KL_JOBS=2 python3 scripts/run_tests.py --build-only
+    KL_JOBS=2 python3 scripts/run_tests.py --no-build --only intervals_64 reset_alone
+
+The tests below cover requests that meet, resets of one domain and the longest
+seed streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``tap_seed_stream``
+     - 1,024 patterns in deterministic mode with one TAP seed each, 64 of them
+       queued before START and the rest sent during the run, against the
+       model's signatures. It prints the cycles spent waiting for seeds as
+       ``MEASURE tap_seed_stream_stall_cycles``.
+   * - ``intervals_64``
+     - Runs of 64 intervals with corrupted goldens in intervals 0 and 63, and
+       in interval 63 alone with a one-pattern last interval. FAIL_MAP,
+       FIRST_FAIL and the time at which the fail interrupt rises are checked.
+   * - ``end_abort_meet``
+     - An APB abort one cycle before, on and one cycle after the edge on which
+       the run ends, and a TAP abort swept across that edge one core cycle per
+       run. An abort on or after the end edge leaves a passed run.
+   * - ``irq_clear_meet``
+     - An IRQ_STATUS clear swept from three cycles before to two cycles after
+       the rise of ``irq_o`` for DONE, FAIL and ERROR. The bit must stay set
+       when the clear comes before or with the event, and a clear after the
+       rise of ``irq_o`` must clear it.
+   * - ``reset_alone``
+     - A core reset during a run with APB and TAP reads. An APB read held
+       through the reset must complete on the third to fifth edge after the
+       release, and a TAP read updated inside the reset must be dropped. TCK
+       resets during a run with APB traffic are each followed by a capture on
+       the third to eighth TCK edge after the release, which must show the
+       counters from the fifth edge on. A TCK reset just after the Update-DR
+       of a write must leave the write either done and counted or not done.
+   * - ``quiesce_ack_stuck``
+     - ``quiesce_ack_i`` held high at START. The run must end with
+       QUIESCE_TIMEOUT and the ERROR interrupt within QUIESCE_TIMEOUT + 32
+       cycles, without raising ``quiesce_req_o`` or a reset request. A clean
+       run and an acknowledge that falls before the timeout follow.
+   * - ``seed_overrun_start``
+     - A seed pushed into a full FIFO with its Update-DR at each TCK edge from
+       8 before to 12 after START. Every dropped seed must show DROPPED and
+       OVERRUN in the first seed capture without PENDING, and OVERRUN must be
+       clear in the capture after that.
+
+The four-state harness (``dv/xtb``) also runs with all 400 chains masked and
+driving X, 0 or 1. The dumped signatures must be known, zero and equal for
+the three values, and a compare run with zero goldens must pass.
