@@ -257,6 +257,7 @@ module kl_tb;
   `include "kl_test_tap.svh"
   `include "kl_test_scan.svh"
   `include "kl_test_response.svh"
+  `include "kl_test_corner.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -334,6 +335,13 @@ module kl_tb;
       "tap_reset_seed": test_tap_reset_seed();
       "start_collision": test_start_collision();
       "test_enable": test_test_enable();
+      "tap_seed_stream": test_tap_seed_stream();
+      "intervals_64": test_intervals_64();
+      "end_abort_meet": test_end_abort_meet();
+      "irq_clear_meet": test_irq_clear_meet();
+      "reset_alone": test_reset_alone();
+      "quiesce_ack_stuck": test_quiesce_ack_stuck();
+      "seed_overrun_start": test_seed_overrun_start();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
 
