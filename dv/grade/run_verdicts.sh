@@ -59,8 +59,8 @@ one_fault() {
 export -f one_fault
 export out
 
-# Run the copies on every core
-workers=$(nproc)
+# Run the copies in parallel
+workers=${NUM_CORES:-$(nproc)}
 say "running $(ls "$build"/patched/fault_*.v | wc -l) patched copies on $workers workers"
 ls "$build"/patched/fault_*.v | xargs -P "$workers" -I {} bash -c 'one_fault "$1"' _ {}
 
