@@ -412,3 +412,65 @@ def seed_cells(seed, rows):
 
 def new_rng(seed):
     return random.Random(seed)
+
+
+def xor_table(entries, max_support=12):
+    """Truth table of the XOR of several tables, if the support stays small."""
+    if any(t is None for t in entries):
+        return None
+    support = tuple(sorted(set().union(*[t[0] for t in entries])))
+    if len(support) > max_support:
+        return None
+    position = {var: k for k, var in enumerate(support)}
+    points = np.arange(1 << len(support))
+    result = np.zeros(len(points), dtype=np.int64)
+    for vars_in, bits in entries:
+        local = np.zeros(len(points), dtype=np.int64)
+        for k, var in enumerate(vars_in):
+            local |= ((points >> position[var]) & 1) << k
+        table = np.array([(bits >> t) & 1 for t in range(1 << len(vars_in))], dtype=np.int64)
+        result ^= table[local]
+    return support, int(sum(int(v) << k for k, v in enumerate(result)))
+
+
+def transition_cubes(finder, line_index, initial, paths=16):
+    """Yield launch-on-capture cubes over the loaded cells.
+
+    The launch cube is a stuck-at cube over the captured cells. Each of its
+    equations is rewritten over the loaded cells through the truth table of
+    the capturing cone, and solved together with the initial value of the
+    line in the load. A captured cell outside a small cone ends the attempt.
+    """
+    netlist = finder.netlist
+    circuit = finder.circuit
+    capture = {flop: circuit.nodes[node].ins[0].index
+               for node, flop in netlist.output_flop.items()}
+    load = finder.justify([(line_index, initial)], LinearSystem(), {}, [0])
+    if load is None:
+        return
+    for launch in finder.cubes(line_index, initial, paths):
+        system = load.copy()
+        tables, objectives, failed = {}, [], False
+        for key, (cells, value) in enumerate(launch.pivots.values()):
+            entries = []
+            while cells:
+                low = cells & -cells
+                entries.append(finder.tables[capture[low.bit_length() - 1]])
+                cells ^= low
+            table = xor_table(entries)
+            if table is None:
+                failed = True
+                break
+            form = affine_form(table)
+            if form is not None:
+                if not system.add(form[0], value ^ form[1]):
+                    failed = True
+                    break
+                continue
+            tables[key] = table
+            objectives.append((key, value))
+        if failed:
+            continue
+        if objectives and not solve_tables(tables, objectives, system):
+            continue
+        yield system
