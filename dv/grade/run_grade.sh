@@ -7,42 +7,69 @@ cd "$(dirname "$0")/../.."
 build=build/grade
 grade=dv/grade
 seed0=${KL_GRADE_SEED0:-ace1246895bd1357}
+workers=${NUM_CORES:-$(nproc)}
 started=$(date +%s)
+status=0
+trap 'kill $(jobs -p) 2> /dev/null || true' EXIT
+times=()
 mkdir -p "$build/export"
 
 say() { echo "run_grade: $*"; }
+show_times() {
+  say "step times:"
+  for entry in "${times[@]}"; do
+    say "  $entry"
+  done
+  say "total $(($(date +%s) - started)) s"
+}
 fail() {
   say "FAILED: $*"
-  say "runtime $(($(date +%s) - started)) s"
+  show_times
   exit 1
 }
 
-# Run one step in the background with its own log
+# Start one step in the background with its own log and end time
 step() {
   local name=$1
   shift
-  ("$@" > "$build/$name.log" 2>&1 || { echo "exit $?" >> "$build/$name.log"; exit 1; }) &
+  rm -f "$build/$name.end"
+  (
+    result=0
+    "$@" > "$build/$name.log" 2>&1 || result=$?
+    date +%s > "$build/$name.end"
+    [[ $result -eq 0 ]] || { echo "exit $result" >> "$build/$name.log"; exit 1; }
+  ) &
   eval "pid_$name=$!"
+  eval "start_$name=$(date +%s)"
 }
 
-# Wait for a step and show its log
-finish() {
-  local name=$1 pid_var="pid_$1"
-  if ! wait "${!pid_var}"; then
+# Wait for a step, show its log lines and its wall time
+wait_step() {
+  local name=$1 pid_var="pid_$1" start_var="start_$1" result=0
+  wait "${!pid_var}" || result=1
+  local seconds=$(($(cat "$build/$name.end" 2> /dev/null || date +%s) - ${!start_var}))
+  times+=("$(printf '%-20s %5d s' "$name" "$seconds")")
+  grep -v "Cuda unavailable\|Numba unavailable" "$build/$name.log" |
+    grep "^kl_grade\|^run_verdicts\|^kl_verdicts" || true
+  if [[ $result -ne 0 ]]; then
     tail -n 40 "$build/$name.log"
-    fail "step $name"
+    say "step $name FAILED after $seconds s"
+    return 1
   fi
-  grep -v "Cuda unavailable" "$build/$name.log" | grep "^kl_grade" || true
-  say "step $name done"
+  say "step $name done in $seconds s"
+}
+
+# Stop the run when a step that later steps need fails
+finish() {
+  wait_step "$1" || fail "step $1"
 }
 
 # Check the tools
-for tool in yosys yosys-abc verilator sby; do
+for tool in yosys yosys-abc verilator sby iverilog vvp; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 
-# Pick an interpreter for kyupy 0.0.6, which needs Python 3.12 or later.
-# python3.13 and python3.12 on PATH come first, then python3 and the system one.
+# Pick an interpreter for kyupy 0.0.6, which needs Python 3.12 or later
 python=""
 for candidate in python3.13 python3.12 python3 /usr/bin/python3; do
   if command -v "$candidate" > /dev/null &&
@@ -58,8 +85,8 @@ venv_python=$build/venv/bin/python
 if ! "$venv_python" -c 'import kyupy, numpy' 2> /dev/null; then
   say "creating $build/venv with $python ($("$python" --version))"
   rm -rf "$build/venv"
-  "$python" -m venv "$build/venv" || fail "venv"
-  "$build/venv/bin/pip" install -q kyupy==0.0.6 numpy || fail "pip install"
+  step venv bash -c "'$python' -m venv '$build/venv' && '$build/venv/bin/pip' install -q kyupy==0.0.6 numpy"
+  finish venv
 fi
 grade_py() { "$venv_python" "$grade/kl_grade.py" --netlist "$build/kl_sample_logic_gates.v" \
   --masked-chains "${KL_GRADE_MASKED_CHAINS:-}" "$@"; }
@@ -86,46 +113,57 @@ finish stuck
 
 # Derive cubes and solve the top-off seeds
 say "deriving test cubes and top-off seeds"
-rm -rf "$build/miter"
 step topoff grade_py topoff --remaining "$build/stuck_random.json" \
   --unit "$build/export/unit.txt" --out-dir "$build"
 finish topoff
+[[ -s "$build/topoff_seeds.txt" ]] || fail "no top-off seeds were written"
 
-# Prove the undetectable faults and export the top-off run
-if [[ -f "$build/miter/kl_grade_miter.sby" ]]; then
-  say "proving the undetectable faults with a miter"
-  step miter sby -f -d "$build/miter/proof" "$build/miter/kl_grade_miter.sby"
-fi
-if [[ -s "$build/topoff_seeds.txt" ]]; then
-  step export_topoff "$export_bin" +out="$build/export" +seed0="$seed0" \
-    +topoff="$build/topoff_seeds.txt"
-  finish export_topoff
-fi
+# Export the top-off run from the model
+step export_topoff "$export_bin" +out="$build/export" +seed0="$seed0" \
+  +topoff="$build/topoff_seeds.txt"
+finish export_topoff
 finish transition
-if [[ -f "$build/miter/kl_grade_miter.sby" ]]; then
-  wait "$pid_miter" || true
-  grep -h "summary\|DONE" "$build/miter.log" || true
-fi
 
-# Grade the top-off patterns and report
-say "grading the top-off patterns"
-status=0
-if ! grade_py final --stuck "$build/stuck_random.json" \
+# Grade the top-off patterns and classify every missed fault
+say "grading the top-off patterns and classifying the missed faults"
+rm -rf "$build/miter"
+step classify grade_py classify --stuck "$build/stuck_random.json" \
   --transition "$build/transition_random.json" --unit "$build/export/unit.txt" \
   --topoff "$build/topoff.json" --topoff-patterns "$build/export/topoff.txt" \
-  --miter-status "$build/miter/proof/status" 2>&1 |
-  grep -v "Cuda unavailable" | tee "$build/report.txt"; then
-  status=1
-fi
+  --out-dir "$build" --out "$build/classes.json"
+finish classify
+
+# Run every miter, the faults called undetectable and the checks of each kind
+run_miter() {
+  timeout 1200 sby -f -d "$1/proof" "$1/kl_grade_miter.sby" > "$1/sby.log" 2>&1 || true
+  echo "$(basename "$1") $(head -n 1 "$1/proof/status" 2> /dev/null || echo MISSING)"
+}
+run_miters() {
+  find "$build/miter" -mindepth 1 -maxdepth 1 -type d | sort |
+    xargs -P "$workers" -I {} bash -c 'run_miter "$1"' _ {}
+}
+export -f run_miter
+say "running $(find "$build/miter" -mindepth 1 -maxdepth 1 -type d | wc -l) miter proofs on $workers workers"
+step miter run_miters
+wait_step miter || status=1
+sed 's/^/run_grade: miter /' "$build/miter.log"
+
+# Report the figures and the class of every missed fault
+step report grade_py report --classes "$build/classes.json" --out-dir "$build"
+wait_step report || status=1
+grep -v "Cuda unavailable\|Numba unavailable" "$build/report.log" | grep -v "^kl_grade" |
+  tee "$build/report.txt"
 
 # Apply the top-off seeds through the block from the seed table
-if [[ -s "$build/topoff_seeds.txt" ]]; then
-  say "applying the top-off seeds through the block"
-  if ! python3 scripts/run_tests.py --build-only > "$build/topoff_block_build.log" 2>&1; then
-    say "FAILED: top-level testbench build, see $build/topoff_block_build.log"
-    status=1
-  elif ! build/tb/obj/Vkl_tb +test=topoff +seeds="$build/topoff_seeds.txt" +seed0="$seed0" \
-    > "$build/topoff_block.log" 2>&1 || ! grep -q "TEST PASSED" "$build/topoff_block.log"; then
+say "building the top-level testbench for the top-off run"
+step tb_build python3 scripts/run_tests.py --build-only
+if ! wait_step tb_build; then
+  status=1
+else
+  say "applying $(wc -l < "$build/topoff_seeds.txt") top-off seeds through the block"
+  step topoff_block build/tb/obj/Vkl_tb +test=topoff +seeds="$build/topoff_seeds.txt" \
+    +seed0="$seed0"
+  if ! wait_step topoff_block || ! grep -q "TEST PASSED" "$build/topoff_block.log"; then
     tail -n 20 "$build/topoff_block.log"
     say "FAILED: top-off seeds through the block"
     status=1
@@ -133,12 +171,12 @@ if [[ -s "$build/topoff_seeds.txt" ]]; then
     grep "MEASURE" "$build/topoff_block.log" || true
     say "top-off seeds through the block: loads and signatures match the model"
   fi
-else
-  say "no top-off seeds were needed, so none are applied through the block"
 fi
 
 # Compare the block's verdicts with kyupy's on 200 patched faults
-bash "$grade/run_verdicts.sh" || status=1
-say "runtime $(($(date +%s) - started)) s"
+step verdicts bash "$grade/run_verdicts.sh"
+wait_step verdicts || status=1
+
+show_times
 [[ $status -eq 0 ]] || fail "grading"
 say "passed"
