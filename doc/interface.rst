@@ -600,6 +600,12 @@ next interval signature.
 APB behaviour
 ~~~~~~~~~~~~~
 
+A register access is carried out on the rising edge that ends its setup
+phase, and the transfer completes on the next edge with ``pready_o`` high. A
+write therefore takes effect one edge before it completes, and a read returns
+the value the register held before that edge. In this document an APB write
+"executes" on the edge that ends its setup phase.
+
 Register accesses complete in the access phase with no wait states, except in
 the two cycles after a core reset ends and when a TAP access wins the
 arbiter in the same cycle, which adds one wait state. Table accesses insert wait states
@@ -926,10 +932,13 @@ Exit
 After the last compare or dump write, or after an abort once ``scan_mode_o``
 has risen and the scan run has stopped, ``scan_mode_o`` falls, then
 ``part_rst_req_o`` rises on the next edge. When ``part_rst_ack_i`` is seen
-high, ``part_rst_req_o``, ``iso_en_o`` and ``quiesce_req_o`` fall together
-and the run ends. If the acknowledge does not come within RESET_TIMEOUT
-cycles the same three outputs fall, STATUS.RESET_TIMEOUT and IRQ_STATUS.ERROR
-are set, and the run ends. In that case you must reset the partition before
+high, ``part_rst_req_o``, ``iso_en_o`` and ``quiesce_req_o`` fall together.
+If the acknowledge does not come within RESET_TIMEOUT cycles the same three
+outputs fall, and STATUS.RESET_TIMEOUT and IRQ_STATUS.ERROR are set. The run
+ends on the next edge, at which BUSY falls and STATUS.DONE and
+IRQ_STATUS.DONE are set. Every way a run can end (also a quiesce timeout or
+an abort during entry) ends it on the edge after the partition outputs are
+released, in the same way. In that case you must reset the partition before
 it is used again, because its flops hold scan data. ``part_rst_req_o`` is
 raised only while ``part_rst_ack_i`` is low.
 
@@ -943,7 +952,8 @@ as an abort only from the rise of ``quiesce_req_o`` until the rise of
 Aborts that arrive while one is being handled are the same abort, and
 STATUS records every source.
 
-An abort is accepted on the edge that completes the APB write of CTRL.ABORT,
+An abort is accepted on the edge at which the APB write of CTRL.ABORT
+executes (one edge before it completes),
 on the edge at which the core domain executes the TAP write of CTRL.ABORT, on
 the edge at which a capture acknowledge wait times out, and three
 ``clk_i`` edges after ``part_reset_i`` rises, because that asynchronous input
@@ -1129,13 +1139,20 @@ Where requests meet
      - The arbiter serves APB first; the later START ends with PSLVERR or
        RESULT 2
    * - Run end and an abort in the same cycle
-     - The abort is ignored; the run ends as it would have
+     - An abort accepted on the edge at which the run ends (DONE is set) or
+       later is ignored, and the run ends as it would have. An abort
+       accepted one edge earlier, on the edge at which the partition outputs
+       fall, is recorded: STATUS.ABORTED and the source are set and PASS is
+       0, although the exit has already finished
    * - TAP seed write and a seed prefetch on the seed macro
      - Prefetch first, the write one cycle later
    * - Capture acknowledge timeout and an abort
      - One abort, both sources set
    * - IRQ_STATUS clear and a new event in the same cycle
-     - The event wins and the bit stays set
+     - The event wins and the bit stays set. The two meet when the clear
+       executes on the edge that sets the bit, which is the edge at which
+       ``irq_o`` rises, so a clear that completes one edge after ``irq_o``
+       rises leaves the bit set
    * - Abort accepted on the edge at which a held quiesce acknowledge times
        out before the request
      - One end, with ABORTED, the abort source and QUIESCE_TIMEOUT

@@ -245,13 +245,15 @@ task automatic test_end_abort_meet();
   $display("end_abort_meet: run ends %0d cycles after START, %0d after the reset request",
            run_span, exit_span);
 
-  // APB abort one cycle before, on and one cycle after the end edge
+  // APB abort executed one cycle before, on and one cycle after the end edge
+  // The run ends on the edge after the release, and a write executes one
+  // edge before it completes, so the write aims two edges past the release.
   foreach (offsets[i]) begin
     start_at_once(cfg, start_edge);
     request_edge = 0;
     while (!part_rst_req && cycle - start_edge < 20_000) @(negedge clk);
     request_edge = cycle;
-    target = request_edge + exit_span + longint'(offsets[i]);
+    target = request_edge + exit_span + 2 + longint'(offsets[i]);
     fork
       begin
         while (part_rst_req) @(negedge clk);
@@ -360,8 +362,8 @@ task automatic irq_meet_case(input run_cfg_t cfg, input logic [31:0] event_bit,
   u_apb.read_expect(RegStatus, expected_status);
   $display("irq_clear_meet: %s rises irq_o %0d cycles after START", label, rise_span);
 
-  // Read IRQ_STATUS in the first cycle with irq_o high. Only printed, because the spec does not
-  // say which cycle's value a read returns.
+  // Read IRQ_STATUS in the first cycle with irq_o high
+  // The read executes one edge before it completes, so it may still show 0.
   u_apb.write_check(RegIrqStatus, 32'h7);
   start_at_once(cfg, start_edge);
   apb_read_at(RegIrqStatus, start_edge + rise_span + 1, irq_status, clear_edge);
@@ -392,10 +394,12 @@ task automatic irq_meet_case(input run_cfg_t cfg, input logic [31:0] event_bit,
           "%s: clear completed on edge %0d, aimed at %0d", label, clear_edge, target));
     check(kept || rise_edge != 0, $sformatf(
           "%s: clear %0d cycles from the event lost it", label, offset));
-    if (offset <= -1) begin
+    // A write executes one edge before it completes, so a clear that
+    // completes one edge after irq_o rises meets the event and loses
+    if (offset <= 1) begin
       check(kept, $sformatf(
-            "%s: bit cleared by a clear %0d cycles before irq_o rose", label, -offset));
-    end else if (offset >= 1) begin
+            "%s: bit cleared by a clear that completed %0d cycles after irq_o rose", label, offset));
+    end else begin
       check(!kept && rise_edge == start_edge + rise_span, $sformatf(
             "%s: clear %0d cycles after irq_o rose left bit %0d, irq_o rose at %0d",
             label,
