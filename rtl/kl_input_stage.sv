@@ -77,6 +77,5 @@ module kl_input_stage
       ApbSettled_A,
       psel_i |-> {pwrite_o, paddr_o, pwdata_o, pstrb_o} == {pwrite_i, paddr_i, pwdata_i, pstrb_i},
       clk_i, rst_ni)
-  `KL_ASSERT(ChainsSettled_A, scan_out_o == scan_out_i, clk_i, rst_ni)
 
 endmodule

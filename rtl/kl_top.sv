@@ -1,5 +1,7 @@
 // Konya-LBIST top level
 
+`include "kl_assert.svh"
+
 module kl_top
   import kl_pkg::*;
 (
@@ -323,5 +325,8 @@ module kl_top
       .tbl_req_i(golden_tbl_req),
       .tbl_rsp_o(golden_tbl_rsp)
   );
+
+  // Chain outputs must settle before the falling edge of a shift cycle
+  `KL_ASSERT(ChainsSettled_A, scan_shift_en_o |-> scan_out == scan_out_i, clk_i, core_rst_n)
 
 endmodule
