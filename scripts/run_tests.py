@@ -29,6 +29,8 @@ def verilator_build():
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
         "-O2", "--x-assign", "unique", "--x-initial", "unique",
+        # Unroll the 400-chain loops so that the compactor taps fold to constants
+        "--unroll-count", "400", "--unroll-stmts", "60000",
         "-Irtl", "-f", "rtl/kl_rtl.f", "-f", "dv/models.f", "-f", "dv/tb.f",
         "--top-module", "kl_tb", "-Mdir", TB_OBJ, "-j", str(jobs()),
     ]
@@ -138,6 +140,8 @@ def main():
             if name.endswith(".streams"):
                 os.remove(os.path.join(stream_dir, name))
 
+    # Start the long runs first, because the slowest one bounds the regression
+    work.sort(key=lambda item: item[0] != "top" or "+long" not in item[2])
     log(f"running {len(work)} tests on {jobs()} workers")
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs()) as pool:
         futures = []

@@ -88,11 +88,18 @@ module kl_ring_chains #(
   endfunction
 
   // Drive position 0
+  // Skip the error and X loops when they have nothing to apply, because this
+  // block runs on every shift of every chain.
   always_comb begin
-    scan_out_o = ring[head] ^ error_now(shift_count);
-    for (int unsigned c = 0; c < NumChains; c++) begin
-      if (x_chains[c]) begin
-        scan_out_o[c] = 1'bx;
+    scan_out_o = ring[head];
+    if (error_entries != 0) begin
+      scan_out_o ^= error_now(shift_count);
+    end
+    if (x_chains != '0) begin
+      for (int unsigned c = 0; c < NumChains; c++) begin
+        if (x_chains[c]) begin
+          scan_out_o[c] = 1'bx;
+        end
       end
     end
   end

@@ -171,10 +171,12 @@ module kl_tb;
       .scan_out_o (ring_out)
   );
 
+  // Hold the sample circuit while the ring chains are in use, because its
+  // 3,200 flops and their logic would otherwise be evaluated on every shift
   kl_sample_circuit u_sample (
       .clk_i     (clk),
-      .shift_i   (scan_shift_en),
-      .capture_i (capture),
+      .shift_i   (scan_shift_en && use_sample),
+      .capture_i (capture && use_sample),
       .scan_in_i (scan_in),
       .scan_out_o(sample_out)
   );
