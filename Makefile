@@ -9,7 +9,7 @@ MODELS_F := dv/models.f
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_lint.vlt
 
-.PHONY: all ci lint test elab synth grade mutants mutants-ci tables format format-check clean
+.PHONY: all ci lint test coverage elab synth grade mutants mutants-ci tables format format-check clean
 
 all: lint test elab
 
@@ -33,9 +33,14 @@ lint:
 	slang -Irtl --top kl_top -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
 	@echo "lint: passed"
 
-# Unit, model and top-level regression
+# Unit, model and top-level regression, leaving coverage data in build/coverage
 test:
 	python3 scripts/run_tests.py
+
+# Line, branch and cover point report over the data of the last full regression
+coverage:
+	@[ -f $(BUILD)/coverage/runs.txt ] || $(MAKE) --no-print-directory test
+	python3 scripts/coverage_report.py
 
 # Structural checks on the elaborated design
 elab:

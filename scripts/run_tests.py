@@ -12,6 +12,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build")
 TB_OBJ = os.path.join(BUILD, "tb", "obj")
+COVERAGE = os.path.join(BUILD, "coverage")
 REGRESSION = os.path.join(ROOT, "dv", "tests", "cases", "regression.list")
 KNOWN = os.path.join(ROOT, "dv", "tests", "cases", "known_failures.list")
 TEST_TIMEOUT = 1500
@@ -25,6 +26,10 @@ def jobs():
     return int(os.environ.get("KL_JOBS", "0")) or max(1, os.cpu_count() or 1)
 
 
+def coverage_on():
+    return os.environ.get("KL_COVERAGE", "1") != "0"
+
+
 def verilator_build():
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -34,7 +39,9 @@ def verilator_build():
         "-Irtl", "-f", "rtl/kl_rtl.f", "-f", "dv/models.f", "-f", "dv/tb.f",
         "--top-module", "kl_tb", "-Mdir", TB_OBJ, "-j", str(jobs()),
     ]
-    log("building the top-level testbench")
+    if coverage_on():
+        cmd += ["--coverage-line", "--coverage-user", "dv/tb/kl_coverage.vlt"]
+    log(f"building the top-level testbench{' with coverage' if coverage_on() else ''}")
     start = time.time()
     # Verilator makes the object folder but not its parents
     os.makedirs(TB_OBJ, exist_ok=True)
@@ -117,7 +124,10 @@ def main():
         # Name a repeated test by its plusargs, so every run keeps its own log
         suffix = "".join(re.sub(r"[^A-Za-z0-9]+", "_", arg) for arg in entry[1:] if arg != "+long")
         label = name + suffix if suffix else name
-        work.append(("top", label, [os.path.join(TB_OBJ, "Vkl_tb"), f"+test={name}"] + entry[1:]))
+        cmd = [os.path.join(TB_OBJ, "Vkl_tb"), f"+test={name}"] + entry[1:]
+        if coverage_on():
+            cmd.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, label + '.dat')}")
+        work.append(("top", label, cmd))
 
     if args.only:
         work = [item for item in work
@@ -125,6 +135,19 @@ def main():
     built = True
     if any(item[0] == "top" for item in work) and not args.no_build:
         built = verilator_build()
+
+    # Drop the coverage data of the runs that follow and list the runs that leave some
+    os.makedirs(COVERAGE, exist_ok=True)
+    labels = {item[1] for item in work}
+    for name in os.listdir(COVERAGE):
+        if name.endswith(".dat") and (not args.only or name[:-len(".dat")] in labels):
+            os.remove(os.path.join(COVERAGE, name))
+    measured = [name for kind, name, _ in work
+                if (kind == "top" and coverage_on())
+                or os.path.isdir(os.path.join(ROOT, "dv", "unit", name[len("unit_"):]))]
+    with open(os.path.join(COVERAGE, "runs.txt"), "w", encoding="utf-8") as handle:
+        handle.write(f"# {'partial' if args.only else 'full'} regression\n")
+        handle.writelines(f"{name}\n" for name in measured)
 
     results = []
     if not built:

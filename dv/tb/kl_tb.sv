@@ -181,6 +181,8 @@ module kl_tb;
       .scan_out_o(sample_out)
   );
 
+  kl_cover u_cover ();
+
   kl_scoreboard u_sb (
       .clk_i          (clk),
       .rst_ni         (rst_n),

@@ -4,7 +4,7 @@ set -euo pipefail
 
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/xmask/diag"
-mkdir -p "${build}"
+mkdir -p "${build}" "${root}/build/coverage"
 cd "${root}"
 
 sources=(rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.sv rtl/kl_tbl_seq.sv dv/models/fakeram7_128x64.sv
@@ -12,7 +12,7 @@ sources=(rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.sv rtl/kl_tbl_seq.sv d
 
 # Verilator runs the assertions
 echo "run.sh: building tb_kl_diag with Verilator in build/xmask/diag"
-verilator --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
   --top-module tb_kl_diag --Mdir "${build}/obj" -o tb_kl_diag "${sources[@]}" \
   > "${build}/build.log" 2>&1 || {
   tail -40 "${build}/build.log"
@@ -21,7 +21,7 @@ verilator --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
   exit 1
 }
 echo "run.sh: running in Verilator"
-"${build}/obj/tb_kl_diag" | tee "${build}/sim_verilator.log"
+"${build}/obj/tb_kl_diag" +verilator+coverage+file+build/coverage/unit_diag.dat | tee "${build}/sim_verilator.log"
 
 # Icarus runs the same bench four-state
 echo "run.sh: building tb_kl_diag with Icarus"

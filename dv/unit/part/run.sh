@@ -4,11 +4,11 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/build/part"
-mkdir -p "$build"
+mkdir -p "$build" "$root/build/coverage"
 cd "$root"
 
 echo "part: building in build/part"
-verilator --binary --timing --assert -Wall -j 0 --timescale 1ns/1ps \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -j 0 --timescale 1ns/1ps \
   -Irtl -Idv/unit --top-module tb_kl_part -Mdir "$build" -o Vtb_kl_part \
   rtl/kl_lint.vlt rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_sync.sv rtl/kl_part.sv \
   dv/unit/part/tb_kl_part.sv >"$build/build.log" 2>&1 || {
@@ -18,5 +18,5 @@ verilator --binary --timing --assert -Wall -j 0 --timescale 1ns/1ps \
 
 echo "part: running"
 # Drop the simulator's own $finish notice so that the summary closes the output
-"$build/Vtb_kl_part" +verilator+quiet | grep -v '^- .*Verilog \$finish$' | tee "$build/sim.log"
+"$build/Vtb_kl_part" +verilator+quiet +verilator+coverage+file+build/coverage/unit_part.dat | grep -v '^- .*Verilog \$finish$' | tee "$build/sim.log"
 tail -n 1 "$build/sim.log" | grep -Eq '^[0-9]+ passed, 0 failed$'

@@ -4,11 +4,11 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/build/seq"
-mkdir -p "$build"
+mkdir -p "$build" "$root/build/coverage"
 cd "$root"
 
 echo "seq: building in build/seq"
-verilator --binary --timing --assert -j 0 --timescale 1ns/1ps \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -j 0 --timescale 1ns/1ps \
   -Irtl -Idv/unit --top-module tb_kl_seq -Mdir "$build" -o Vtb_kl_seq \
   rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_seq.sv dv/unit/seq/tb_kl_seq.sv >"$build/build.log" 2>&1 || {
   cat "$build/build.log"
@@ -17,5 +17,5 @@ verilator --binary --timing --assert -j 0 --timescale 1ns/1ps \
 
 echo "seq: running"
 # Drop the simulator's own $finish notice so that the summary closes the output
-"$build/Vtb_kl_seq" +verilator+quiet | grep -v '^- .*Verilog \$finish$' | tee "$build/sim.log"
+"$build/Vtb_kl_seq" +verilator+quiet +verilator+coverage+file+build/coverage/unit_seq.dat | grep -v '^- .*Verilog \$finish$' | tee "$build/sim.log"
 tail -n 1 "$build/sim.log" | grep -Eq '^[0-9]+ passed, 0 failed$'

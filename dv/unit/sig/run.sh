@@ -4,13 +4,13 @@ set -euo pipefail
 
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${root}/build/prpg/sig"
-mkdir -p "${build}"
+mkdir -p "${build}" "${root}/build/coverage"
 cd "${root}"
 
 sources=(rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_clock_gate.sv rtl/kl_sig.sv dv/unit/sig/tb_kl_sig.sv)
 
 echo "run.sh: building tb_kl_sig with Verilator in build/prpg/sig"
-verilator --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
   --top-module tb_kl_sig --Mdir "${build}/obj" -o tb_kl_sig "${sources[@]}" \
   > "${build}/build.log" 2>&1 || {
   tail -40 "${build}/build.log"
@@ -20,7 +20,7 @@ verilator --binary --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
 }
 
 echo "run.sh: running in Verilator"
-"${build}/obj/tb_kl_sig" +trace="${build}/sig_trace.txt" | tee "${build}/sim.log"
+"${build}/obj/tb_kl_sig" +verilator+coverage+file+build/coverage/unit_sig.dat +trace="${build}/sig_trace.txt" | tee "${build}/sim.log"
 if grep -q -E "FAIL|Assertion failed|assertion .* failed" "${build}/sim.log"; then
   echo "run.sh: simulation reported a failure"
   echo "0 passed, 1 failed"
