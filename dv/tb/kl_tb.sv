@@ -240,6 +240,7 @@ module kl_tb;
   `include "kl_test_diag.svh"
   `include "kl_test_abort.svh"
   `include "kl_test_tap.svh"
+  `include "kl_test_cover.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -312,6 +313,8 @@ module kl_tb;
       "tap_seed_schedule": test_tap_seed_schedule();
       "tap_reset_seed": test_tap_reset_seed();
       "start_collision": test_start_collision();
+      "abort_phases": test_abort_phases();
+      "reset_traffic": test_reset_traffic();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
 
