@@ -13,9 +13,26 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_l
 
 all: lint test elab
 
-# Per-landing CI: lint, regression, elaboration and the mutants of the units
-# whose own tests pass
-ci: lint test elab mutants-ci
+# Per-landing CI
+# Lint, elaboration and formal run beside the regression. Coverage then reads
+# the data that the regression left, and the mutants run last. Every target
+# runs even when an earlier one fails, so one CI run reports on all of them.
+CI_PARALLEL := lint elab formal test
+
+ci:
+	@echo "ci: $(CI_PARALLEL) side by side"
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(words $(CI_PARALLEL)) $(addprefix timed-,$(CI_PARALLEL)) || status=1; \
+	$(MAKE) --no-print-directory timed-coverage || status=1; \
+	$(MAKE) --no-print-directory timed-mutants-ci || status=1; \
+	if [ $$status -eq 0 ]; then echo "ci: passed"; else echo "ci: FAILED"; fi; \
+	exit $$status
+
+# Run one target and print its wall time
+timed-%:
+	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory $* || status=$$?; \
+	echo "ci: $* $$( [ $$status -eq 0 ] && echo passed || echo FAILED ) in $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # Regenerate the constant tables
 tables:

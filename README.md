@@ -92,12 +92,15 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab` and `make mutants-ci`.
+It runs `make lint`, `make elab`, `make formal` and `make test` side by side,
+then `make coverage` on the data of the regression and `make mutants-ci`, and
+prints the time of each. It fails when any of them fails.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation build and the ASAP7 build |
-| `make test` | Unit benches, model self-test, top-level regression, galois signature check |
+| `make test` | Unit benches, model self-test, top-level regression, galois signature check, with coverage data |
+| `make coverage` | Line and branch coverage per unit and the test plan's cover points, from the data of `make test` |
 | `make elab` | Yosys reads the design; no latch outside the clock gate, no loop, undriven or multiply driven net |
 | `make mutants-ci` | The mutants of the units whose own tests pass |
 | `make synth` | ASAP7 synthesis and floorplan timing with the stock flow; cells per unit and worst slack |
@@ -152,7 +155,7 @@ Each line is a missed target, a feature not yet built, or a known weakness.
   aim (`bash .ci/run`): lint about 2 minutes, the top-level testbench about 3
   minutes to compile, the key-on run about 8 minutes, and the 30 mutants
   about 5 minutes.
-- The coverage and formal targets and `make pnr` are not built yet.
+- The formal target and `make pnr` are not built yet.
 - Icarus 13 does not compile four RTL files (kl_regs_file, kl_cmd_cdc,
   kl_tdr, kl_sig). The X test (`dv/xtb`) passes them through Yosys first,
   which is more pessimistic about X than the RTL.
