@@ -69,6 +69,8 @@ def parse_data(path):
 
 
 def unit_of(module):
+    # Verilator names a parameterized copy of a module <module>__<parameters>
+    module = module.split("__", 1)[0]
     for unit, modules in list(UNITS.items()) + list(OPTIONAL.items()):
         if module in modules:
             return unit
@@ -184,7 +186,7 @@ def main():
         unit = unit_of(modules[key])
         if unit is None:
             unplaced.add(modules[key])
-            unit = modules[key]
+            unit = modules[key].split("__", 1)[0]
         for name in (unit, "rtl/ total"):
             if key in excluded:
                 table[name]["excluded"] += 1

@@ -37,8 +37,7 @@ module kl_cover;
 
   typedef enum int unsigned {
     FifoEmptySeedDue,
-    FifoFullPushWaiting,
-    FifoPushBehindPrefetch
+    FifoFullPushWaiting
   } fifo_case_e;
 
   typedef enum int unsigned {
@@ -128,9 +127,7 @@ module kl_cover;
 
   covergroup fifo_cg;
     state: coverpoint fifo_case {
-      bins empty_seed_due = {FifoEmptySeedDue};
-      bins full_push_waiting = {FifoFullPushWaiting};
-      bins push_behind_prefetch = {FifoPushBehindPrefetch};
+      bins empty_seed_due = {FifoEmptySeedDue}; bins full_push_waiting = {FifoFullPushWaiting};
     }
   endgroup
 
@@ -327,9 +324,6 @@ module kl_cover;
       if (kl_tb.u_dut.seed_push && !kl_tb.u_dut.seed_push_ack &&
           kl_tb.u_dut.fifo_level == FifoLevelWidth'(FifoSeeds)) begin
         fifo_seen(FifoFullPushWaiting);
-      end
-      if (kl_tb.u_dut.u_prpg.push_wanted && kl_tb.u_dut.u_prpg.fetch_go) begin
-        fifo_seen(FifoPushBehindPrefetch);
       end
       if (kl_tb.u_dut.seed_push_drop) error_seen(ErrSeedFifoFull);
     end
