@@ -19,7 +19,8 @@ task automatic test_abort_phases();
   cc_timeout = 64;
   quiesce_timeout = 4000;
   reset_timeout = 4000;
-  cfg = base_cfg(8, 40, 8);
+  // Long enough that a TAP write, about 600 cycles, lands inside the scan
+  cfg = base_cfg(16, 160, 20);
   model::predict(cfg, sigs);
   program_config(cfg);
   program_tables(cfg);
@@ -64,7 +65,8 @@ task automatic test_abort_phases();
   u_part.reset_rise_latency = 3;
 
   // part_reset_i while the exit waits for a stale reset acknowledge to fall
-  u_part.reset_fall_latency = 3000;
+  // The acknowledge stays high for longer than the next run takes.
+  u_part.reset_fall_latency = 6000;
   run_hold_compare(cfg, "slow acknowledge fall", sigs);
   start_run(cfg);
   while (!scan_mode) @(posedge clk);
