@@ -202,3 +202,252 @@ not depend on the design.
    * - Scoreboard
      - Clean run, unload error confined to its interval, load error, early
        end, extra shifts, ``scan_en_o`` low, FIFO seeds with a blocking mask
+
+Coverage
+--------
+
+``make test`` builds the top-level testbench and the unit benches with
+Verilator line, branch and user coverage, and every run leaves its data file
+in ``build/coverage``. ``make coverage`` then merges the files with
+``verilator_coverage``, prints line and branch figures per unit and for
+``rtl/`` as a whole, and checks the cover points of the test plan. It runs
+``make test`` first when no regression has left data. A code point counts as
+hit when any instance of its module hit it in any run, so the unit benches
+and the top-level tests add up. Verilator gives a line point to each block
+of statements and a branch point to each arm of an ``if``, a case item and a
+conditional operator. The annotated sources are written to
+``build/coverage/annotated`` and the points that no run hit to
+``build/coverage/uncovered.txt``.
+
+The target fails in any of these cases:
+
+* the rtl/ line or branch figure is under 90%;
+* a cover point of the test plan is not hit, or has no data at all;
+* a run of the last regression left no data file, unless it is a known
+  failure;
+* a unit has no line or branch point, or a module belongs to no unit;
+* a line of a data file cannot be parsed;
+* an exclusion matches no point.
+
+A regression started with ``--only`` runs part of the tests, and its data
+gives no figure. ``python3 scripts/coverage_report.py --partial`` reports on it
+anyway while you develop a test.
+
+Figures
+~~~~~~~
+
+The figures below come from one full regression (47 runs, all passing) and
+``make coverage``. kl_regs includes kl_regs_apb, kl_arbiter, kl_regs_file,
+kl_cmd_cdc and kl_tdr. The shared wrappers are kl_sync, kl_rst_sync,
+kl_clock_gate, kl_ram_sp and kl_tbl_seq, and the packages hold the table
+functions of kl_tables_pkg. All 62 cover points of the test plan and all 12
+cover properties of the RTL were hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line points hit
+     - Branch points hit
+     - Points excluded
+   * - kl_regs
+     - 70 of 70
+     - 222 of 226
+     - 2
+   * - kl_part
+     - 23 of 23
+     - 22 of 22
+     - 1
+   * - kl_seq
+     - 60 of 60
+     - 38 of 38
+     - 1
+   * - kl_prpg
+     - 20 of 20
+     - 14 of 14
+     - 0
+   * - kl_xmask
+     - 21 of 21
+     - 20 of 20
+     - 0
+   * - kl_sig
+     - 12 of 12
+     - 10 of 10
+     - 0
+   * - kl_diag
+     - 6 of 6
+     - 22 of 22
+     - 0
+   * - Shared wrappers
+     - 8 of 8
+     - 12 of 12
+     - 1
+   * - Packages
+     - 3 of 3
+     - none
+     - 0
+   * - rtl/ as a whole
+     - 223 of 223 (100%)
+     - 360 of 364 (98.9%)
+     - 5
+
+The four branches that no run takes are in the TCK half of kl_regs: a command
+or seed request that waits for the acknowledge of the previous one to fall
+(two in kl_tdr), a core reset notice that reaches kl_tdr while a seed is
+pending, and a TCK reset notice in the finish step of the command channel of
+kl_cmd_cdc.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/tests/cases/coverage_exclusions.list`` holds the code that no test can
+reach. A line names the file, the kind of point (``line``, ``branch`` or
+``any``), the source line as it reads without indentation, and the reason,
+separated by ``|``. The match is on the text, so an exclusion survives edits
+above it. Only unreachable code is excluded, such as the default arm of a
+case whose state register only ever holds the named states. Assertions and
+cover properties produce no line or branch points.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are covergroups in ``dv/tb/kl_cover.sv``,
+which ``kl_tb`` instantiates. The module watches the ports and a few unit
+signals and samples each covergroup when its event occurs. The names that
+``make coverage`` expects, one per line as covergroup, coverpoint and bin,
+are in ``dv/tests/cases/cover_points.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup and coverpoint
+     - Bins
+     - Sampled at
+   * - ``scan_cg.rate``, ``scan_cg.capture``
+     - ``full``, ``half``, ``quarter``; ``single``, ``pair``; the cross
+       ``rate_x_capture`` of both
+     - Every rise of ``cc_req_o``
+   * - ``scan_cg.settle``
+     - ``s1``, ``s2``, ``s3``, and the cross ``rate_x_settle`` with the rate
+     - Every rise of ``cc_req_o``
+   * - ``scan_cg.length``
+     - ``l1``, ``l8``, ``l512`` (chain length)
+     - Every rise of ``cc_req_o``
+   * - ``diag_cg.mode``
+     - ``compare``, ``dump``
+     - The end of every scan run that completes
+   * - ``abort_cg.source_phase``
+     - ``apb_``, ``tap_`` and ``part_`` with ``entry``, ``scan`` and
+       ``exit``, and ``cc_scan``
+     - An abort source while BUSY, with STATUS.PHASE at that edge
+   * - ``error_cg.error``
+     - One bin per row of the error outcome table (see below)
+     - The edge at which the error occurs
+   * - ``fifo_cg.state``
+     - ``empty_seed_due``, ``full_push_waiting``
+     - A seed due with the TAP seed FIFO empty, a push waiting with the FIFO
+       full
+   * - ``switch_cg.boundary``
+     - ``interval_end``, ``reseed``, ``last_pattern``
+     - A mask range switch whose pattern starts an interval, comes with a
+       reseed, or is the last pattern
+   * - ``reset_cg.alone``
+     - ``core_in_run``, ``core_in_apb``, ``tck_in_scan``, ``tck_in_command``
+     - A core reset alone during a run or an APB transfer, a TCK reset alone
+       during a TDR scan or within 8 TCK cycles of an access command's
+       Update-DR
+
+An abort source is an APB or TAP write of CTRL.ABORT, a ``part_reset_i``
+rise inside its abort window, or a capture acknowledge timeout, which can
+only occur in the scan phase. The error bins follow the error outcome table
+of the specification:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Condition
+   * - ``illegal_config``
+     - START refused for an illegal configuration
+   * - ``start_busy``
+     - START while busy
+   * - ``config_busy``, ``table_busy``
+     - Configuration write or table access while busy
+   * - ``unmapped``, ``read_only``
+     - Unmapped address, write to an RO register
+   * - ``quiesce_timeout``, ``cc_timeout``, ``reset_timeout``
+     - The three acknowledge timeouts
+   * - ``part_reset``, ``part_reset_pair``
+     - ``part_reset_i`` during a run, and its rise inside a pulse pair
+   * - ``seed_fifo_full``, ``command_in_flight``
+     - TAP seed dropped with the FIFO full, access command updated while the
+       capture of its own scan showed PENDING
+   * - ``seed_fifo_empty``
+     - Seed due with the FIFO empty, so the capture window waits
+   * - ``tap_in_core_reset``
+     - Access command updated while the core reset is asserted
+
+Continuous integration
+----------------------
+
+``make ci`` is the test command of the repository, and ``.ci/run`` calls it
+on a clean clone. It starts ``make lint``, ``make elab``, ``make formal`` and
+``make test`` together, then runs ``make coverage`` on the data that the
+regression left and ``make mutants-ci``. Every target runs even when an
+earlier one fails, each prints ``ci: <target> passed in <n> s`` or
+``FAILED``, and ``make ci`` fails when any of them fails. Every target can
+also be run alone.
+
+The regression is built once, with coverage, and the same build runs every
+test. ``scripts/run_tests.py`` starts the runs marked ``+long`` in
+``regression.list`` first, because the key-on run bounds the regression.
+``KL_JOBS`` sets the number of parallel runs and the build jobs, and
+``KL_COVERAGE=0`` builds the top-level testbench without coverage.
+
+The top-level build passes ``--unroll-count 400`` to Verilator, so the loop
+over the 400 chains in the compactor of ``kl_sig`` is unrolled and its table
+lookups fold to constants. Without it the loop runs on every shift and takes
+a third of the key-on run. The sample circuit holds its state while a test
+uses the ring chains, because nothing reads it then.
+
+One run of ``.ci/run`` on a clean clone, with ``KL_JOBS=2`` and a stand-in
+for ``make formal`` that sleeps 300 s and occupies no core, took 29.2
+minutes. The machine was
+shared with other jobs, at a one-minute load of 10 to 33 (mean 18) on 8
+cores, so the times are upper bounds. In that run the regression and the
+coverage target failed, because ``abort_phases`` was too short and a
+parameterized copy of kl_sync belonged to no unit. Both were fixed after it.
+The full regression (47 of 47 passing) and ``make coverage`` then passed,
+but ``make ci`` has not been run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Runs beside
+   * - ``lint``
+     - 124 s
+     - elab, formal, test
+   * - ``elab``
+     - 3 s
+     - lint, formal, test
+   * - ``formal`` (stand-in)
+     - 300 s
+     - lint, elab, test
+   * - ``test``
+     - 817 s, of which 400 s build and 403 s key-on run
+     - lint, elab, formal
+   * - ``coverage``
+     - 1 s
+     - alone
+   * - ``mutants-ci``
+     - 933 s
+     - alone
+
+The key-on run (``measure_keyon``) took 449 s of CPU time before the
+unrolling and the idle sample circuit, and 233 s after them on a build
+without coverage. With coverage it took 263 s and 335 s in two regressions
+on the loaded machine. A second, plain build of the testbench would cost
+about 360 s of CPU time, more than coverage adds to the run, so the
+regression is built once.

@@ -124,6 +124,8 @@ customer's figures.
 | Stuck-at fault efficiency, 16,384 random patterns and at most 32 top-off seeds | at least 98% | 99.99% (6 faults missed) | `make grade` |
 | Transition-fault coverage, launch-on-capture | at least 85% | 99.51% (341 faults missed) | `make grade` |
 | Block verdict against kyupy, 200 patched faults | all equal | 200 of 200 equal (175 fail, 25 pass) | `make grade` |
+| RTL line / branch coverage, whole regression | at least 90% each | 100% / 98.9% (223 of 223, 360 of 364) | `make coverage` |
+| Test plan cover points hit | all | 62 of 62 | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 28 killed, 2 waived (M15, M35) | `make mutants-ci` |
 
 Per-unit cells from the hierarchical run of `make synth`:
@@ -151,10 +153,15 @@ polynomial, as reported by `make tables`.
 
 Each line is a missed target, a feature not yet built, or a known weakness.
 
-- The per-landing CI took 18.5 minutes on 8 cores against the ten-minute
-  aim (`bash .ci/run`): lint about 2 minutes, the top-level testbench about 3
-  minutes to compile, the key-on run about 8 minutes, and the 30 mutants
-  about 5 minutes.
+- `make ci` took 29.2 minutes on a clean clone (`.ci/run`, `KL_JOBS=2`) on a
+  machine shared with other jobs (load 10 to 33 on 8 cores), with a 300 s
+  stand-in for `make formal`. The regression took 13.6 minutes and the 30
+  mutants 15.6 minutes. doc/verification.rst gives the time of each target.
+- No test reaches four branches of the TCK half of kl_regs: two request
+  waits in kl_tdr, a core reset notice while a seed is pending, and a TCK
+  reset notice in the finish step of the kl_cmd_cdc command channel.
+- The seed push that waits behind a seed prefetch on the seed macro is not
+  a cover point, because no test makes the two meet reliably.
 - The formal target and `make pnr` are not built yet.
 - Icarus 13 does not compile four RTL files (kl_regs_file, kl_cmd_cdc,
   kl_tdr, kl_sig). The X test (`dv/xtb`) passes them through Yosys first,
