@@ -9,13 +9,30 @@ MODELS_F := dv/models.f
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_lint.vlt
 
-.PHONY: all ci lint test elab formal synth pnr gls grade mutants mutants-ci tables format format-check clean
+.PHONY: all ci lint test coverage elab formal synth pnr gls grade mutants mutants-ci tables format format-check clean
 
 all: lint test elab
 
-# Per-landing CI: lint, regression, elaboration and the mutants of the units
-# whose own tests pass
-ci: lint test elab mutants-ci
+# Per-landing CI
+# Lint, elaboration and formal run beside the regression. Coverage then reads
+# the data that the regression left, and the mutants run last. Every target
+# runs even when an earlier one fails, so one CI run reports on all of them.
+CI_PARALLEL := lint elab formal test
+
+ci:
+	@echo "ci: $(CI_PARALLEL) side by side"
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(words $(CI_PARALLEL)) $(addprefix timed-,$(CI_PARALLEL)) || status=1; \
+	$(MAKE) --no-print-directory timed-coverage || status=1; \
+	$(MAKE) --no-print-directory timed-mutants-ci || status=1; \
+	if [ $$status -eq 0 ]; then echo "ci: passed"; else echo "ci: FAILED"; fi; \
+	exit $$status
+
+# Run one target and print its wall time
+timed-%:
+	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory $* || status=$$?; \
+	echo "ci: $* $$( [ $$status -eq 0 ] && echo passed || echo FAILED ) in $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # Regenerate the constant tables
 tables:
@@ -33,9 +50,14 @@ lint:
 	slang -Irtl --top kl_top -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
 	@echo "lint: passed"
 
-# Unit, model and top-level regression
+# Unit, model and top-level regression, leaving coverage data in build/coverage
 test:
 	python3 scripts/run_tests.py
+
+# Line, branch and cover point report over the data of the last full regression
+coverage:
+	@[ -f $(BUILD)/coverage/runs.txt ] || $(MAKE) --no-print-directory test
+	python3 scripts/coverage_report.py
 
 # Structural checks on the elaborated design
 elab:

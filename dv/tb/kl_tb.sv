@@ -175,10 +175,12 @@ module kl_tb;
       .scan_out_o (ring_out)
   );
 
+  // Hold the sample circuit while the ring chains are in use, because its
+  // 3,200 flops and their logic would otherwise be evaluated on every shift
   kl_sample_circuit u_sample (
       .clk_i     (clk),
-      .shift_i   (scan_shift_en),
-      .capture_i (capture),
+      .shift_i   (scan_shift_en && use_sample),
+      .capture_i (capture && use_sample),
       .scan_in_i (scan_in),
       .scan_out_o(sample_out)
   );
@@ -189,6 +191,7 @@ module kl_tb;
       .test_en_i(test_en_i),
       .clk_o    (clk_o)
   );
+  kl_cover u_cover ();
 
   kl_scoreboard u_sb (
       .clk_i          (clk),
@@ -258,6 +261,7 @@ module kl_tb;
   `include "kl_test_scan.svh"
   `include "kl_test_response.svh"
   `include "kl_test_corner.svh"
+  `include "kl_test_cover.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -342,6 +346,8 @@ module kl_tb;
       "reset_alone": test_reset_alone();
       "quiesce_ack_stuck": test_quiesce_ack_stuck();
       "seed_overrun_start": test_seed_overrun_start();
+      "abort_phases": test_abort_phases();
+      "reset_traffic": test_reset_traffic();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
 
