@@ -1,10 +1,12 @@
 // Meeting requests, lone resets and long seed streams
 
 // Write a register so that the access completes on the given edge
+// The APB model starts a transfer on the rising edge after a request that
+// arrives between edges, so the request leaves three edges ahead.
 task automatic apb_write_at(input logic [11:0] addr, input logic [31:0] data,
                             input longint unsigned target, output longint unsigned done_edge);
   int unsigned idle = u_apb.idle_max;
-  while (cycle + 2 < target) @(negedge clk);
+  while (cycle + 3 < target) @(negedge clk);
   u_apb.idle_max = 0;
   u_apb.write_check(addr, data);
   done_edge = cycle;
@@ -16,7 +18,7 @@ task automatic apb_read_at(input logic [11:0] addr, input longint unsigned targe
                            output logic [31:0] data, output longint unsigned done_edge);
   int unsigned idle = u_apb.idle_max;
   logic slverr;
-  while (cycle + 2 < target) @(negedge clk);
+  while (cycle + 3 < target) @(negedge clk);
   u_apb.idle_max = 0;
   u_apb.read(addr, data, slverr);
   done_edge = cycle;
