@@ -14,17 +14,17 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_l
 all: lint test elab
 
 # Per-landing CI
-# Lint, elaboration and formal run beside the regression. Coverage then reads
-# the data that the regression left, and the mutants run last. Every target
-# runs even when an earlier one fails, so one CI run reports on all of them.
-CI_PARALLEL := lint elab formal test
+# Lint, elaboration, formal and the mutants run beside the regression, whose
+# long single-threaded runs leave cores free. Coverage then reads the data
+# that the regression left. Every target runs even when an earlier one fails,
+# so one CI run reports on all of them.
+CI_PARALLEL := lint elab formal mutants-ci test
 
 ci:
 	@echo "ci: $(CI_PARALLEL) side by side"
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j $(words $(CI_PARALLEL)) $(addprefix timed-,$(CI_PARALLEL)) || status=1; \
 	$(MAKE) --no-print-directory timed-coverage || status=1; \
-	$(MAKE) --no-print-directory timed-mutants-ci || status=1; \
 	if [ $$status -eq 0 ]; then echo "ci: passed"; else echo "ci: FAILED"; fi; \
 	exit $$status
 
