@@ -1,6 +1,14 @@
 Konya-LBIST verification model
 ==============================
 
+The block is verified in the top-level testbench ``kl_tb`` (``dv/tb``), which
+drives ``kl_top`` through four bus-functional models in ``dv/bfm``: an APB4
+master (``kl_apb_bfm``), a TAP controller for the test data registers
+(``kl_tap_bfm``), a clock controller (``kl_cc_bfm``) and a partition
+handshake model (``kl_part_bfm``). The scan ports are connected either to
+ring-buffer chain models (``kl_ring_chains``) or to a sample circuit with
+real logic (``kl_sample_circuit``).
+
 The expected behaviour of the scan datapath is computed by a transaction-level
 model, the SystemVerilog package ``kl_model_pkg`` in ``dv/model``. It takes
 the PRPG polynomial, the phase shifter taps, the compactor columns, the field
@@ -194,8 +202,7 @@ length is an error.
 
 The check runs in every test that selects the sample circuit:
 ``stuck_at_full``, ``stuck_at_half``, ``stuck_at_quarter``, ``loc_sample``,
-``sample_masked`` and ``topoff``. ``sample_masked`` applies pulse pairs at half
-rate under three mask ranges, the second of which blocks every chain.
+``sample_masked`` and ``topoff``.
 
 Each chain that differs in a pattern is one error, and the first eight are
 printed with the pattern, the chain and both values, position 7 first::
@@ -305,81 +312,6 @@ not depend on the design.
      - Clean run, unload error confined to its interval, load error, early
        end, extra shifts, ``scan_en_o`` low, FIFO seeds with a blocking mask
 
-Gate-level runs
----------------
-
-``make gls`` runs the flat netlist of ``kl_top`` from ``make synth``
-(``build/syn/kl_top_flat/results/asap7/kl_top/base/1_2_yosys.v``) in two
-simulators. It runs ``make synth`` first when the netlist is missing or when a
-file in ``rtl/`` or ``syn/config.mk`` is newer than the netlist. The target is
-not part of ``make ci``, because it takes about 9 minutes without a netlist
-and 3 to 5 minutes on a new netlist, with two build jobs on a shared machine.
-A rerun on the same netlist reuses the Verilator build and takes seconds. You
-can limit the cores of the synthesis with ``NUM_CORES=2 make gls`` and those
-of the Verilator build with ``KL_JOBS`` (2 by default).
-
-Smoke test on the netlist
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The top-level testbench is built with Verilator on the netlist instead of
-``rtl/``, and runs the ``smoke`` test from a random initial state
-(``--x-initial unique`` and ``+verilator+rand+reset+2``). Only the packages of
-``rtl/kl_rtl.f`` are compiled with it, because the testbench imports them. The
-testbench reaches the block through its ports only, so it builds on the
-netlist unchanged, with its own fakeram7 models from ``dv/models.f``.
-
-The combinational cells come from the PDK models in
-``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The flops and the clock gate
-come from ``dv/gls/kl_gls_cells.v`` instead, because Verilator evaluates the
-sequential UDP tables of the PDK models so that a flop can take the value that
-the flop before it gets on the same edge. This happens in a chain of
-DFFASRHQNx1 and between a flop behind an ICGx1 and a flop on ``clk_i``, and
-``smoke`` fails with the PDK flops. The script stops when the netlist contains
-a sequential cell that ``kl_gls_cells.v`` does not model.
-
-Reset from X
-~~~~~~~~~~~~
-
-The harness ``kl_gls_xtb`` in ``dv/gls`` runs the netlist in Icarus with every
-PDK model, the sequential ones included, and the fakeram7 models. Nothing has
-an initial value, so every flop starts at X. The harness holds all inputs
-idle, runs both clocks, leaves both resets at X for 4 core cycles, asserts
-them for 40 core cycles and then releases them together. It connects
-``kl_top`` with ``.*``, so a new input port of the netlist stops the build
-until the harness has a signal of that name (``test_en_i`` is tied low
-already).
-
-Each output is printed at every point below, and a check fails on X, Z or a
-value other than the expected one. The control outputs are ``pready_o``,
-``pslverr_o``, ``scan_en_o``, ``scan_shift_en_o``, ``scan_mode_o``,
-``cc_req_o``, ``cc_loc_o``, ``quiesce_req_o``, ``iso_en_o``,
-``part_rst_req_o``, ``irq_o``, ``bist_done_o`` and ``bist_fail_o``.
-
-Formal proofs
--------------
-
-The proofs check the properties that simulation misses most easily: order
-and loss in the TAP seed FIFO, replay across the TCK crossing, the capture
-handshake, the abort bound, masking and the pattern spacing. Each one is a
-SymbiYosys job in ``formal/`` with a harness module that drives the unit from
-free inputs, constrained only by the protocol of the units around it. Run
-them with::
-
-    make formal
-
-The target runs the six jobs four at a time and prints one line per proof
-with its result (PASS, FAIL or UNKNOWN), its depth and its time. It fails
-unless every proof passes. A proof that times out after 240 s counts as
-UNKNOWN and fails the target. Logs and traces are kept in ``build/formal``.
-
-Small sizes
-~~~~~~~~~~~
-
-The datapath units take their sizes from ``kl_pkg``. The script writes a copy
-of ``rtl/kl_pkg.sv`` into ``build/formal`` with the values below and stops if
-any of them is no longer defined there, so the product package is never
-changed. The PRPG, compactor and GLFSR keep their full widths, because their
-tables are generated for 64 bits.
 Top-level tests
 ---------------
 
@@ -393,163 +325,230 @@ design, each with its reason. You can run a few of them without the rest::
     KL_JOBS=2 python3 scripts/run_tests.py --build-only
     KL_JOBS=2 python3 scripts/run_tests.py --no-build --only intervals_64 reset_alone
 
-The tests below cover requests that meet, resets of one domain and the longest
-seed streams.
+The table below lists every test of the regression. The later entries cover
+requests that meet, resets of one domain and the longest seed streams.
 
 .. list-table::
    :header-rows: 1
 
-   * - Point
-     - Outputs
-     - Expected
-   * - Reset asserted, 0.5 ns later and before a clock edge
-     - Control outputs
-     - 0, ``pslverr_o`` known
-   * - Reset held for 40 core cycles
-     - Control outputs, ``scan_in_o``, ``prdata_o``
-     - 0, ``pslverr_o`` known
-   * - 8 TCK cycles after the release
-     - Control outputs, ``scan_in_o``, ``prdata_o``
-     - 0
-   * - APB reads of ID and STATUS
-     - Read data, ``pslverr_o``
-     - 0x4B4C0100 and 0, no error
-   * - After the reads
-     - ``prdata_o``, control outputs
-     - 0
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - One table-seed run (L 8, P 16, I 4, three seeds) with the goldens read
+       back, checked against the model and the scoreboard. Its symbol streams
+       are kept for the signature script.
+   * - ``stuck_at_full``, ``stuck_at_half``, ``stuck_at_quarter``
+     - 256 single-capture patterns of 8 shifts in 16 intervals on the sample
+       circuit at full, half and quarter rate. A dump over a golden table
+       filled with junk is compared with the scoreboard, then a compare run
+       uses the dumped table.
+   * - ``loc_sample``
+     - The same sample-circuit runs with pulse pairs at full rate.
+   * - ``sample_masked``
+     - 96 pulse-pair patterns on the sample circuit at half rate with three
+       seeds, under three mask ranges that block a quarter of the chains,
+       then every chain, then half of them.
+   * - ``chain_len_1``, ``chain_len_512``
+     - Chains of 1 and 512 cells, at full rate with single captures and at
+       quarter rate with pulse pairs and the longest settle.
+   * - ``random_configs``
+     - Random legal configurations within a shift budget, with random
+       latencies in the clock controller, partition and APB models. The
+       regression runs it twice (``+seed=1``, and ``+seed=7 +configs=10``).
+   * - ``slow_ack``
+     - A capture acknowledge that falls 2 and 3 cycles after the request and
+       rises late, for pulse pairs and single pulses at L = 1.
+   * - ``cc_hang``
+     - A capture acknowledge that never rises, which must end in a capture
+       timeout, followed by a clean run.
+   * - ``cc_stuck_ack``
+     - A capture acknowledge that never falls, which must end in a capture
+       timeout, followed by a clean run once the model lets go.
+   * - ``core_reset``
+     - A core reset in the middle of a scan run and a read started in the
+       cycle of the release. The registers must hold their reset values and
+       the tables must survive.
+   * - ``illegal_config``
+     - START of a refused configuration changes only CFG_ERR and the error
+       interrupt, and keeps the results of the previous run. A legal START
+       clears CFG_ERR.
+   * - ``seed_schedule``
+     - RS 0 with 33 seeds is refused, a seed for every pattern after the
+       first, a reseed on the last pattern of an interval and seeds due past
+       P.
+   * - ``measure_pattern_cost``
+     - Distance between the first shift edges of two patterns, at L = 1 and 8
+       for every rate and capture type and with a new table seed before every
+       pattern, against the limit of (L + 4) K cycles. The distances are
+       printed as ``MEASURE`` lines.
+   * - ``measure_keyon``
+     - The key-on run (32,768 patterns of 250 shifts at half rate in 512
+       intervals), timed from START to done against a limit of 8,400,000
+       shift slots.
+   * - ``registers``
+     - Unmapped addresses, read-only registers, reserved bits and byte
+       strobes, CTRL while idle, locking while busy, and the interrupt and
+       result registers that stay accessible.
+   * - ``mask_ranges``
+     - One pattern per mask range with a reseed before every pattern. Errors
+       on masked chains must not reach the signature, and a descriptor that
+       does not increase ends the list.
+   * - ``all_masked``
+     - Every chain masked with errors injected. Every signature must be 0.
+   * - ``miscompare``
+     - One, two and an odd number of chain errors in intervals 2, 5 and 7
+       with only the fail interrupt enabled. A clean run then clears the
+       diagnosis.
+   * - ``linearity``
+     - Random error vectors on distinct unload edges. Each dumped signature
+       must equal the clean signature plus the signature of its errors alone.
+   * - ``dump_compare``
+     - A dump over a junk golden table, then a compare run against the dump.
+   * - ``abort_apb``
+     - APB aborts in entry (quiesce acknowledge outstanding), in shift, in
+       capture (slow acknowledge) and in exit (partition reset acknowledge
+       outstanding), then a clean run.
+   * - ``abort_part_pair``
+     - ``part_reset_i`` during a pulse pair, during shift and in the same
+       cycle as an APB abort. An APB abort alone records only its own
+       source.
+   * - ``part_reset_answer``
+     - A partition that asserts ``part_reset_i`` before it acknowledges the
+       reset request and holds it past the release. The run must end as
+       passed.
+   * - ``quiesce_timeout``
+     - A quiesce acknowledge 20 cycles after the request was dropped, an
+       immediate restart in which the late acknowledge must not count, and
+       an acknowledge held high from before START for two timeouts, then a
+       clean run.
+   * - ``tables_after_quiesce_timeout``
+     - Tables rewritten while idle after a quiesce timeout, then a run.
+   * - ``reset_timeout``
+     - A partition reset acknowledge that never comes. The run must end with
+       DONE and RESET_TIMEOUT and release the partition, and a clean run
+       follows.
+   * - ``restart_after_abort``
+     - Three APB aborts in the scan, each followed at once by a START whose
+       run must pass.
+   * - ``tap_access``
+     - Reads, writes and errors through the access TDR, a START through the
+       TAP, a TCK reset in mid-run, a command dropped in core reset, PENDING
+       on a capture right after Update-DR, and TAP reads while APB table
+       writes hold the arbiter.
+   * - ``tap_abort_same_cycle``
+     - An APB abort swept from 0 to 120 cycles after the arrival of a TAP
+       abort. Both sources must be recorded.
+   * - ``tap_deterministic``
+     - Deterministic seeds all preloaded, and half preloaded with the rest
+       sent during the run. The 65th seed overflows the FIFO, and after an
+       abort with seeds queued the next run starts from fresh seeds.
+   * - ``tap_seed_schedule``
+     - P 32, RS 1, RP 1 and N 33, so the last seed is never due, and
+       preloaded top-off seeds that keep the pattern cost.
+   * - ``tap_reset_seed``
+     - One TCK reset per seed at a different step of its transfer, the seed
+       being sent again when the counter shows it was lost.
+   * - ``start_collision``
+     - An APB START swept across the arrival of a TAP START. Exactly one must
+       start the run, and a losing TAP START must give an error result.
+   * - ``test_enable``
+     - Every clock gate opened with ``test_en_i`` while idle and its edges
+       counted, then both resets and a run with the gates closed.
+   * - ``tap_seed_stream``
+     - 1,024 patterns in deterministic mode with one TAP seed each, 64 of them
+       queued before START and the rest sent during the run, against the
+       model's signatures. It prints the cycles spent waiting for seeds as
+       ``MEASURE tap_seed_stream_stall_cycles``.
+   * - ``intervals_64``
+     - Runs of 64 intervals with corrupted goldens in intervals 0 and 63, and
+       in interval 63 alone with a one-pattern last interval. FAIL_MAP,
+       FIRST_FAIL and the time at which the fail interrupt rises are checked.
+   * - ``end_abort_meet``
+     - An APB abort one cycle before, on and one cycle after the edge on which
+       the run ends, and a TAP abort swept across that edge one core cycle per
+       run. An abort on or after the end edge leaves a passed run.
+   * - ``irq_clear_meet``
+     - An IRQ_STATUS clear swept from three cycles before to two cycles after
+       the rise of ``irq_o`` for DONE, FAIL and ERROR. The bit must stay set
+       when the clear comes before or with the event, and a clear after the
+       rise of ``irq_o`` must clear it.
+   * - ``reset_alone``
+     - A core reset during a run with APB and TAP reads. An APB read held
+       through the reset must complete on the third to fifth edge after the
+       release, and a TAP read updated inside the reset must be dropped. TCK
+       resets during a run with APB traffic are each followed by a capture on
+       the third to eighth TCK edge after the release, which must show the
+       counters from the fifth edge on. A TCK reset just after the Update-DR
+       of a write must leave the write either done and counted or not done.
+   * - ``quiesce_ack_stuck``
+     - ``quiesce_ack_i`` held high at START. The run must end with
+       QUIESCE_TIMEOUT and the ERROR interrupt within QUIESCE_TIMEOUT + 32
+       cycles, without raising ``quiesce_req_o`` or a reset request. A clean
+       run and an acknowledge that falls before the timeout follow.
+   * - ``seed_overrun_start``
+     - A seed pushed into a full FIFO with its Update-DR at each TCK edge from
+       8 before to 12 after START. Every dropped seed must show DROPPED and
+       OVERRUN in the first seed capture without PENDING, and OVERRUN must be
+       clear in the capture after that.
+   * - ``abort_phases``
+     - TAP aborts while the quiesce acknowledge is outstanding, in the middle
+       of the scan and while the partition reset acknowledge is outstanding,
+       and ``part_reset_i`` while the quiesce acknowledge is outstanding and
+       while the exit waits for a stale reset acknowledge to fall.
+   * - ``reset_traffic``
+     - A core reset while an APB table read waits for its data and a TCK reset
+       while an access command crosses to the core. Both ports must work
+       afterwards.
 
-``tdo_o`` is printed but not checked, because it shows bit 0 of a TDR shift
-register, which is not reset. The harness also prints how many control
-outputs are unknown before the reset (11 of 13 in the run below), which shows
-that the run starts from X. It ends with ``gls_xtb: N passed, M failed``, and a run without that
-line fails.
+Unit benches
+------------
 
-   * - Parameter
-     - Product
-     - Proofs
-   * - ``NumChains``
-     - 400
-     - 72
-   * - ``LenWidth``, ``PatWidth``, ``IntvWidth``
-     - 10, 21, 6
-     - 3, 4, 2
-   * - ``TimeoutWidth``, ``HoldoffWidth``, ``TapCountWidth``
-     - 16, 8, 16
-     - 5, 3, 4
-   * - ``TableSeeds``, ``FifoSeeds``, ``FifoLevelWidth``
-     - 64, 64, 7
-     - 4, 4, 3
-   * - ``SeedRamWords``, ``FifoBaseWord``
-     - 128, 64
-     - 8, 4
-   * - ``MaskSets``, ``MaskRanges``
-     - 16, 16
-     - 2, 2
-   * - ``MaskRamWords``, ``MaskRamDataWidth``, ``MaskDescWord``
-     - 64, 256, 32
-     - 8, 64, 4
-
-The mask word stays wider than one 32-bit lane and narrower than the chain
-count, so ``kl_xmask`` keeps two descriptors per word and splits a mask set
-over two words as in the product.
-
-The proofs replace ``kl_ram_sp`` with ``formal/kl_ram_sp.sv``, a single-port
-RAM of any size whose output is free after a write and whose contents are 0
-at power-up. All jobs except the crossing run on one clock. Yosys turns every
-``kl_clock_gate`` into a clock enable (``formalff -declockgate``), so the
-gated registers keep their behaviour. The crossing job runs ``clk_i`` and
-``tck_i`` as two free clocks (``multiclock on``) with both resets free, each
-released through ``kl_rst_sync`` as in ``kl_top``. Every harness starts in
-reset and holds a free legal configuration for the whole proof. Once
-``test_en_i`` reaches the units, each harness ties it to 0 in the unit's port
-list.
-
-Proofs
-~~~~~~
+Every unit has its own testbench in ``dv/unit/<unit>``, built and run by the
+``run.sh`` beside it. ``scripts/run_tests.py`` runs each of these scripts,
+the model self-test and the four-state X test as the entry
+``unit_<directory>`` (for example ``unit_regs`` or ``unit_xtb``) before the
+top-level tests. A script must exit with 0 and end with a
+``N passed, M failed`` line in which N is greater than 0 and M is 0.
 
 .. list-table::
    :header-rows: 1
 
-   * - Job
-     - Units
-     - Properties
-     - Engine and depth
-   * - ``fifo``
-     - ``kl_prpg``
-     - A seed of free choice, accepted into the FIFO, is the seed that the
-       PRPG loads once every seed accepted before it has been loaded. No
-       reseed happens with nothing accepted. A seed is dropped only when the
-       FIFO held 4 seeds. Pushes, table accesses, reseeds, starts, aborts,
-       run ends and resets are free within their protocols.
-     - smtbmc (yices), bounded, 18 cycles
-   * - ``cdc``
-     - ``kl_cmd_cdc``, ``kl_tdr``
-     - The core starts a command or pushes a seed only when the TCK side has
-       sent a new one since the last take and since the last core reset. The
-       TCK side takes an answer only after the core took the command or seed.
-       The bundled data stays stable while the TCK request is up and while the
-       core works on it.
-     - smtbmc (yices), bounded, 34 steps of either clock
-   * - ``capture``
+   * - Entry
+     - Unit and simulators
+   * - ``unit_diag``
+     - ``kl_diag`` in Verilator and Icarus
+   * - ``unit_part``
+     - ``kl_part``
+   * - ``unit_prpg``
+     - ``kl_prpg`` in Verilator
+   * - ``unit_regs``
+     - ``kl_regs``
+   * - ``unit_seq``
      - ``kl_seq``
-     - ``cc_req_o`` rises only on an edge that sampled ``cc_ack_i`` low, is
-       held until the acknowledge or the timeout flag, falls on the
-       acknowledge, lasts at most CC_TIMEOUT cycles, keeps ``cc_loc_o``
-       stable, and never meets a shift or ``scan_en_o``. The clock controller,
-       aborts and readies are free.
-     - abc pdr, unbounded
-   * - ``abort``
-     - ``kl_part``, ``kl_seq``
-     - BUSY falls within CC_TIMEOUT + max(QUIESCE_TIMEOUT, RESET_TIMEOUT) + 16
-       cycles of the accepted abort. No shift edge comes later than 2 cycles
-       after it and ``scan_en_o`` does not rise again. ``part_rst_req_o``
-       rises only after ``scan_mode_o`` has risen and fallen, isolation is
-       released with the quiesce and reset requests, and the quiesce request
-       falls only after its acknowledge or timeout. The harness accepts aborts
-       as ``kl_regs_file`` does. Partition, clock controller and readies are
-       free.
-     - abc pdr, unbounded, all properties decided
-   * - ``mask``
-     - ``kl_seq``, ``kl_xmask``, ``kl_sig``
-     - With every mask set blocking one chain of free choice, and only that
-       chain driven, the signature stays 0. Table writes are free except for
-       the blocking bit. Because the compactor and GLFSR are linear, the
-       blocked chain therefore has no effect on any signature.
-     - abc pdr, unbounded
-   * - ``spacing``
-     - ``kl_seq``
-     - With S = 1, no abort, ready seeds and a clock controller that answers
-       in the cycle after the request (one cycle later for a pulse pair),
-       the first shift edges of two patterns are at most (L + 4) K cycles
-       apart.
-     - abc pdr, unbounded
+   * - ``unit_sig``
+     - ``kl_sig``, its signatures then recomputed with galois
+   * - ``unit_xmask``
+     - ``kl_xmask`` in Verilator and Icarus
+   * - ``unit_bfm_faults``
+     - Capture count faults in a copy of ``kl_cc_bfm`` (see above)
 
-What the proofs leave out:
+Four-state X test
+-----------------
 
-* The sizes above. Counters wider than these, 64 seeds and 400 chains are
-  covered by simulation only.
-* ``fifo`` and ``cdc`` are bounded. The FIFO depth fills and overflows the
-  four-seed FIFO but does not cover several runs back to back. The crossing
-  depth covers one command or seed round trip with a reset of either side.
-* ``fifo`` compares one bit of every byte of the seed, each at a different
-  position, because the seed path moves whole bytes and never looks at
-  their value.
-* ``spacing`` checks the distance when the next pattern starts. It does not
-  prove that the next pattern starts at all, and it does not cover windows
-  that wait for a deterministic seed or a slower clock controller.
-* ``mask`` does not check that the right mask set is chosen for each range.
-* ``cdc`` takes the TCK load and answer events from inside ``kl_tdr``
-  (``cmd_load``, ``seed_load``, ``cmd_answer``, ``seed_answer``), so a
-  rename there needs the same change in the harness.
+``dv/xtb/run.sh`` builds the four-state harness ``kl_xtb`` (``dv/xtb``) in
+Icarus and runs its reset and masking checks, one ``xtb: PASS`` or
+``xtb: FAIL`` line per check. A run that ends without its summary line counts
+as a failure. Icarus cannot read ``kl_regs_file``, ``kl_cmd_cdc``,
+``kl_tdr`` and ``kl_sig``, so ``dv/xtb/build.sh`` translates these four
+modules with Yosys first. Note that the translation is more pessimistic about
+X than the RTL.
 
-Results
-~~~~~~~
+The harness checks that the outputs are known after a reset from X, and that
+chains driving X under a mask give known signatures equal to those of chains
+driving 0 or 1. It also runs with all 400 chains masked and driving X, 0 or 1.
+The dumped signatures must be known, zero and equal for the three values, and
+a compare run with zero goldens must pass.
 
-``make gls`` fails when a step cannot run: a missing tool or cell model, a
-synthesis that leaves no netlist, a build error, a time-out (1,500 s for
-``smoke``, 300 s for the harness) or a run that ends without its summary.
-
-The whole target took 112 s on 4 cores.
 Coverage
 --------
 
@@ -593,128 +592,6 @@ cover properties of the RTL were hit.
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Result
-     - Time
-   * - ``make synth``, hierarchical and flat
-     - Flat netlist written
-     - 225 s
-   * - ``smoke`` on the netlist, Verilator
-     - TEST PASSED, run ended after 200 cycles
-     - 160 s to 296 s to build, under 1 s to run
-   * - Reset from X, Icarus
-     - 59 passed, 0 failed
-     - 3 s
-
-Note that these runs leave some things unchecked. Both simulators run at zero
-delay and ignore the specify blocks, and no SDF is annotated, so timing is
-checked by the static timing of ``make synth`` only. The netlist carries none
-of the RTL assertions, so only the checks of the testbench, the scoreboard and
-the BFMs apply. Only ``smoke`` runs on the netlist, and the signature script
-is not run on its streams. In Verilator the flops and the clock gate are the
-models of ``dv/gls``, not those of the PDK.
-
-   * - Job
-     - Result
-     - Time
-   * - ``capture``
-     - PASS
-     - 12 s
-   * - ``spacing``
-     - PASS
-     - 78 s
-   * - ``mask``
-     - PASS
-     - 100 s
-   * - ``fifo``
-     - PASS, 18 cycles
-     - 53 s
-   * - ``abort``
-     - FAIL (``AbortBound_A``), the other six properties proved
-     - 28 s
-   * - ``cdc``
-     - FAIL (``SeedNoReplay_A``)
-     - 76 s
-
-``abort`` fails because the exit waits up to RESET_TIMEOUT cycles for a stale
-``part_rst_ack_i`` to fall and then up to RESET_TIMEOUT cycles more for the
-new acknowledge, so an abort can take about CC_TIMEOUT + 2 RESET_TIMEOUT
-cycles. The trace has RESET_TIMEOUT = 16 and needs 33 cycles against a bound
-of 33.
-
-``cdc`` fails when a second core reset comes while the TCK echo of the first
-one is still high. The core takes that old echo as the answer to its new
-notice, clears the notice, and then starts a seed request that the TCK side
-has already reported as dropped, with the data of the next seed. That next
-seed is pushed again when its own request arrives. With ``--keep-going`` the
-same trace also fails ``CmdNoReplay_A`` and ``SeedStableInCore_A``.
-
-A planted fault was applied to a copy of the RTL for each passing job, and
-the job found it: a capture timer loaded with CC_TIMEOUT + 1 and a request
-raised without the acknowledge check (``capture``), one more settle cycle
-(``spacing``), ``masked_o`` without the mask (``mask``), and a FIFO read one
-slot after the head (``fifo``).
-
-Concurrent copies
-~~~~~~~~~~~~~~~~~
-
-``dv/formal/kl_formal_sva.sv`` holds the same properties as concurrent
-assertions and binds them into ``kl_seq``, ``kl_prpg``, ``kl_xmask``,
-``kl_regs`` and ``kl_top``. ``dv/tb.f`` includes it, so every top-level test
-runs them. They differ from the harnesses where simulation has no free
-choice:
-
-* The FIFO check tracks the oldest accepted seed, then the next one.
-* The spacing check is armed only for patterns whose window did not wait
-  for a seed and whose clock controller answered as in the proof.
-* The masking check looks at the compactor input: no valid unload carries a
-  1 on a chain that the active mask blocks.
-
-The 34 top-level tests of the regression list other than ``measure_keyon`` were
-run with the copies bound, and none of them fired. A copy of the file with a
-planted fault in ``RequestQuiet_A`` fired in the ``smoke`` test.
-   * - Test
-     - What it checks
-   * - ``tap_seed_stream``
-     - 1,024 patterns in deterministic mode with one TAP seed each, 64 of them
-       queued before START and the rest sent during the run, against the
-       model's signatures. It prints the cycles spent waiting for seeds as
-       ``MEASURE tap_seed_stream_stall_cycles``.
-   * - ``intervals_64``
-     - Runs of 64 intervals with corrupted goldens in intervals 0 and 63, and
-       in interval 63 alone with a one-pattern last interval. FAIL_MAP,
-       FIRST_FAIL and the time at which the fail interrupt rises are checked.
-   * - ``end_abort_meet``
-     - An APB abort one cycle before, on and one cycle after the edge on which
-       the run ends, and a TAP abort swept across that edge one core cycle per
-       run. An abort on or after the end edge leaves a passed run.
-   * - ``irq_clear_meet``
-     - An IRQ_STATUS clear swept from three cycles before to two cycles after
-       the rise of ``irq_o`` for DONE, FAIL and ERROR. The bit must stay set
-       when the clear comes before or with the event, and a clear after the
-       rise of ``irq_o`` must clear it.
-   * - ``reset_alone``
-     - A core reset during a run with APB and TAP reads. An APB read held
-       through the reset must complete on the third to fifth edge after the
-       release, and a TAP read updated inside the reset must be dropped. TCK
-       resets during a run with APB traffic are each followed by a capture on
-       the third to eighth TCK edge after the release, which must show the
-       counters from the fifth edge on. A TCK reset just after the Update-DR
-       of a write must leave the write either done and counted or not done.
-   * - ``quiesce_ack_stuck``
-     - ``quiesce_ack_i`` held high at START. The run must end with
-       QUIESCE_TIMEOUT and the ERROR interrupt within QUIESCE_TIMEOUT + 32
-       cycles, without raising ``quiesce_req_o`` or a reset request. A clean
-       run and an acknowledge that falls before the timeout follow.
-   * - ``seed_overrun_start``
-     - A seed pushed into a full FIFO with its Update-DR at each TCK edge from
-       8 before to 12 after START. Every dropped seed must show DROPPED and
-       OVERRUN in the first seed capture without PENDING, and OVERRUN must be
-       clear in the capture after that.
-
-The four-state harness (``dv/xtb``) also runs with all 400 chains masked and
-driving X, 0 or 1. The dumped signatures must be known, zero and equal for
-the three values, and a compare run with zero goldens must pass.
    * - Unit
      - Line points hit
      - Branch points hit
@@ -855,6 +732,330 @@ of the specification:
      - Seed due with the FIFO empty, so the capture window waits
    * - ``tap_in_core_reset``
      - Access command updated while the core reset is asserted
+
+Formal proofs
+-------------
+
+The proofs check the properties that simulation misses most easily: order
+and loss in the TAP seed FIFO, replay across the TCK crossing, the capture
+handshake, the abort bound, masking and the pattern spacing. Each one is a
+SymbiYosys job in ``formal/`` with a harness module that drives the unit from
+free inputs, constrained only by the protocol of the units around it. Run
+them with::
+
+    make formal
+
+The target runs the six jobs four at a time and prints one line per proof
+with its result (PASS, FAIL or UNKNOWN), its depth and its time. It fails
+unless every proof passes. A proof that times out after 240 s counts as
+UNKNOWN and fails the target. Logs and traces are kept in ``build/formal``.
+
+Small sizes
+~~~~~~~~~~~
+
+The datapath units take their sizes from ``kl_pkg``. The script writes a copy
+of ``rtl/kl_pkg.sv`` into ``build/formal`` with the values below and stops if
+any of them is no longer defined there, so the product package is never
+changed. The PRPG, compactor and GLFSR keep their full widths, because their
+tables are generated for 64 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Product
+     - Proofs
+   * - ``NumChains``
+     - 400
+     - 72
+   * - ``LenWidth``, ``PatWidth``, ``IntvWidth``
+     - 10, 21, 6
+     - 3, 4, 2
+   * - ``TimeoutWidth``, ``HoldoffWidth``, ``TapCountWidth``
+     - 16, 8, 16
+     - 5, 3, 4
+   * - ``TableSeeds``, ``FifoSeeds``, ``FifoLevelWidth``
+     - 64, 64, 7
+     - 4, 4, 3
+   * - ``SeedRamWords``, ``FifoBaseWord``
+     - 128, 64
+     - 8, 4
+   * - ``MaskSets``, ``MaskRanges``
+     - 16, 16
+     - 2, 2
+   * - ``MaskRamWords``, ``MaskRamDataWidth``, ``MaskDescWord``
+     - 64, 256, 32
+     - 8, 64, 4
+
+The mask word stays wider than one 32-bit lane and narrower than the chain
+count, so ``kl_xmask`` keeps two descriptors per word and splits a mask set
+over two words as in the product.
+
+The proofs replace ``kl_ram_sp`` with ``formal/kl_ram_sp.sv``, a single-port
+RAM of any size whose output is free after a write and whose contents are 0
+at power-up. All jobs except the crossing run on one clock. Yosys turns every
+``kl_clock_gate`` into a clock enable (``formalff -declockgate``), so the
+gated registers keep their behaviour. The crossing job runs ``clk_i`` and
+``tck_i`` as two free clocks (``multiclock on``) with both resets free, each
+released through ``kl_rst_sync`` as in ``kl_top``. Every harness starts in
+reset and holds a free legal configuration for the whole proof. Once
+``test_en_i`` reaches the units, each harness ties it to 0 in the unit's port
+list.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Units
+     - Properties
+     - Engine and depth
+   * - ``fifo``
+     - ``kl_prpg``
+     - A seed of free choice, accepted into the FIFO, is the seed that the
+       PRPG loads once every seed accepted before it has been loaded. No
+       reseed happens with nothing accepted. A seed is dropped only when the
+       FIFO held 4 seeds. Pushes, table accesses, reseeds, starts, aborts,
+       run ends and resets are free within their protocols.
+     - smtbmc (yices), bounded, 18 cycles
+   * - ``cdc``
+     - ``kl_cmd_cdc``, ``kl_tdr``
+     - The core starts a command or pushes a seed only when the TCK side has
+       sent a new one since the last take and since the last core reset. The
+       TCK side takes an answer only after the core took the command or seed.
+       The bundled data stays stable while the TCK request is up and while the
+       core works on it.
+     - smtbmc (yices), bounded, 34 steps of either clock
+   * - ``capture``
+     - ``kl_seq``
+     - ``cc_req_o`` rises only on an edge that sampled ``cc_ack_i`` low, is
+       held until the acknowledge or the timeout flag, falls on the
+       acknowledge, lasts at most CC_TIMEOUT cycles, keeps ``cc_loc_o``
+       stable, and never meets a shift or ``scan_en_o``. The clock controller,
+       aborts and readies are free.
+     - abc pdr, unbounded
+   * - ``abort``
+     - ``kl_part``, ``kl_seq``
+     - BUSY falls within CC_TIMEOUT + max(QUIESCE_TIMEOUT, RESET_TIMEOUT) + 16
+       cycles of the accepted abort. No shift edge comes later than 2 cycles
+       after it and ``scan_en_o`` does not rise again. ``part_rst_req_o``
+       rises only after ``scan_mode_o`` has risen and fallen, isolation is
+       released with the quiesce and reset requests, and the quiesce request
+       falls only after its acknowledge or timeout. The harness accepts aborts
+       as ``kl_regs_file`` does. Partition, clock controller and readies are
+       free.
+     - abc pdr, unbounded, all properties decided
+   * - ``mask``
+     - ``kl_seq``, ``kl_xmask``, ``kl_sig``
+     - With every mask set blocking one chain of free choice, and only that
+       chain driven, the signature stays 0. Table writes are free except for
+       the blocking bit. Because the compactor and GLFSR are linear, the
+       blocked chain therefore has no effect on any signature.
+     - abc pdr, unbounded
+   * - ``spacing``
+     - ``kl_seq``
+     - With S = 1, no abort, ready seeds and a clock controller that answers
+       in the cycle after the request (one cycle later for a pulse pair),
+       the first shift edges of two patterns are at most (L + 4) K cycles
+       apart.
+     - abc pdr, unbounded
+
+What the proofs leave out:
+
+* The sizes above. Counters wider than these, 64 seeds and 400 chains are
+  covered by simulation only.
+* ``fifo`` and ``cdc`` are bounded. The FIFO depth fills and overflows the
+  four-seed FIFO but does not cover several runs back to back. The crossing
+  depth covers one command or seed round trip with a reset of either side.
+* ``fifo`` compares one bit of every byte of the seed, each at a different
+  position, because the seed path moves whole bytes and never looks at
+  their value.
+* ``spacing`` checks the distance when the next pattern starts. It does not
+  prove that the next pattern starts at all, and it does not cover windows
+  that wait for a deterministic seed or a slower clock controller.
+* ``mask`` does not check that the right mask set is chosen for each range.
+* ``cdc`` takes the TCK load and answer events from inside ``kl_tdr``
+  (``cmd_load``, ``seed_load``, ``cmd_answer``, ``seed_answer``), so a
+  rename there needs the same change in the harness.
+
+Results
+~~~~~~~
+
+The whole target took 112 s on 4 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Result
+     - Time
+   * - ``capture``
+     - PASS
+     - 12 s
+   * - ``spacing``
+     - PASS
+     - 78 s
+   * - ``mask``
+     - PASS
+     - 100 s
+   * - ``fifo``
+     - PASS, 18 cycles
+     - 53 s
+   * - ``abort``
+     - FAIL (``AbortBound_A``), the other six properties proved
+     - 28 s
+   * - ``cdc``
+     - FAIL (``SeedNoReplay_A``)
+     - 76 s
+
+``abort`` fails because the exit waits up to RESET_TIMEOUT cycles for a stale
+``part_rst_ack_i`` to fall and then up to RESET_TIMEOUT cycles more for the
+new acknowledge, so an abort can take about CC_TIMEOUT + 2 RESET_TIMEOUT
+cycles. The trace has RESET_TIMEOUT = 16 and needs 33 cycles against a bound
+of 33.
+
+``cdc`` fails when a second core reset comes while the TCK echo of the first
+one is still high. The core takes that old echo as the answer to its new
+notice, clears the notice, and then starts a seed request that the TCK side
+has already reported as dropped, with the data of the next seed. That next
+seed is pushed again when its own request arrives. With ``--keep-going`` the
+same trace also fails ``CmdNoReplay_A`` and ``SeedStableInCore_A``.
+
+A planted fault was applied to a copy of the RTL for each passing job, and
+the job found it: a capture timer loaded with CC_TIMEOUT + 1 and a request
+raised without the acknowledge check (``capture``), one more settle cycle
+(``spacing``), ``masked_o`` without the mask (``mask``), and a FIFO read one
+slot after the head (``fifo``).
+
+Concurrent copies
+~~~~~~~~~~~~~~~~~
+
+``dv/formal/kl_formal_sva.sv`` holds the same properties as concurrent
+assertions and binds them into ``kl_seq``, ``kl_prpg``, ``kl_xmask``,
+``kl_regs`` and ``kl_top``. ``dv/tb.f`` includes it, so every top-level test
+runs them. They differ from the harnesses where simulation has no free
+choice:
+
+* The FIFO check tracks the oldest accepted seed, then the next one.
+* The spacing check is armed only for patterns whose window did not wait
+  for a seed and whose clock controller answered as in the proof.
+* The masking check looks at the compactor input: no valid unload carries a
+  1 on a chain that the active mask blocks.
+
+The 34 top-level tests of the regression list other than ``measure_keyon`` were
+run with the copies bound, and none of them fired. A copy of the file with a
+planted fault in ``RequestQuiet_A`` fired in the ``smoke`` test.
+
+Gate-level runs
+---------------
+
+``make gls`` runs the flat netlist of ``kl_top`` from ``make synth``
+(``build/syn/kl_top_flat/results/asap7/kl_top/base/1_2_yosys.v``) in two
+simulators. It runs ``make synth`` first when the netlist is missing or when a
+file in ``rtl/`` or ``syn/config.mk`` is newer than the netlist. The target is
+not part of ``make ci``, because it takes about 9 minutes without a netlist
+and 3 to 5 minutes on a new netlist, with two build jobs on a shared machine.
+A rerun on the same netlist reuses the Verilator build and takes seconds. You
+can limit the cores of the synthesis with ``NUM_CORES=2 make gls`` and those
+of the Verilator build with ``KL_JOBS`` (2 by default).
+
+Smoke test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench is built with Verilator on the netlist instead of
+``rtl/``, and runs the ``smoke`` test from a random initial state
+(``--x-initial unique`` and ``+verilator+rand+reset+2``). Only the packages of
+``rtl/kl_rtl.f`` are compiled with it, because the testbench imports them. The
+testbench reaches the block through its ports only, so it builds on the
+netlist unchanged, with its own fakeram7 models from ``dv/models.f``.
+
+The combinational cells come from the PDK models in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The flops and the clock gate
+come from ``dv/gls/kl_gls_cells.v`` instead, because Verilator evaluates the
+sequential UDP tables of the PDK models so that a flop can take the value that
+the flop before it gets on the same edge. This happens in a chain of
+DFFASRHQNx1 and between a flop behind an ICGx1 and a flop on ``clk_i``, and
+``smoke`` fails with the PDK flops. The script stops when the netlist contains
+a sequential cell that ``kl_gls_cells.v`` does not model.
+
+Reset from X
+~~~~~~~~~~~~
+
+The harness ``kl_gls_xtb`` in ``dv/gls`` runs the netlist in Icarus with every
+PDK model, the sequential ones included, and the fakeram7 models. Nothing has
+an initial value, so every flop starts at X. The harness holds all inputs
+idle, runs both clocks, leaves both resets at X for 4 core cycles, asserts
+them for 40 core cycles and then releases them together. It connects
+``kl_top`` with ``.*``, so a new input port of the netlist stops the build
+until the harness has a signal of that name (``test_en_i`` is tied low
+already).
+
+Each output is printed at every point below, and a check fails on X, Z or a
+value other than the expected one. The control outputs are ``pready_o``,
+``pslverr_o``, ``scan_en_o``, ``scan_shift_en_o``, ``scan_mode_o``,
+``cc_req_o``, ``cc_loc_o``, ``quiesce_req_o``, ``iso_en_o``,
+``part_rst_req_o``, ``irq_o``, ``bist_done_o`` and ``bist_fail_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Outputs
+     - Expected
+   * - Reset asserted, 0.5 ns later and before a clock edge
+     - Control outputs
+     - 0, ``pslverr_o`` known
+   * - Reset held for 40 core cycles
+     - Control outputs, ``scan_in_o``, ``prdata_o``
+     - 0, ``pslverr_o`` known
+   * - 8 TCK cycles after the release
+     - Control outputs, ``scan_in_o``, ``prdata_o``
+     - 0
+   * - APB reads of ID and STATUS
+     - Read data, ``pslverr_o``
+     - 0x4B4C0100 and 0, no error
+   * - After the reads
+     - ``prdata_o``, control outputs
+     - 0
+
+``tdo_o`` is printed but not checked, because it shows bit 0 of a TDR shift
+register, which is not reset. The harness also prints how many control
+outputs are unknown before the reset (11 of 13 in the run below), which shows
+that the run starts from X. It ends with ``gls_xtb: N passed, M failed``,
+and a run without that line fails.
+
+Results
+~~~~~~~
+
+``make gls`` fails when a step cannot run: a missing tool or cell model, a
+synthesis that leaves no netlist, a build error, a time-out (1,500 s for
+``smoke``, 300 s for the harness) or a run that ends without its summary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - ``make synth``, hierarchical and flat
+     - Flat netlist written
+     - 225 s
+   * - ``smoke`` on the netlist, Verilator
+     - TEST PASSED, run ended after 200 cycles
+     - 160 s to 296 s to build, under 1 s to run
+   * - Reset from X, Icarus
+     - 59 passed, 0 failed
+     - 3 s
+
+Note that these runs leave some things unchecked. Both simulators run at zero
+delay and ignore the specify blocks, and no SDF is annotated, so timing is
+checked by the static timing of ``make synth`` only. The netlist carries none
+of the RTL assertions, so only the checks of the testbench, the scoreboard and
+the BFMs apply. Only ``smoke`` runs on the netlist, and the signature script
+is not run on its streams. In Verilator the flops and the clock gate are the
+models of ``dv/gls``, not those of the PDK.
 
 Continuous integration
 ----------------------
