@@ -355,6 +355,65 @@ value other than the expected one. The control outputs are ``pready_o``,
 ``cc_req_o``, ``cc_loc_o``, ``quiesce_req_o``, ``iso_en_o``,
 ``part_rst_req_o``, ``irq_o``, ``bist_done_o`` and ``bist_fail_o``.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Outputs
+     - Expected
+   * - Reset asserted, 0.5 ns later and before a clock edge
+     - Control outputs
+     - 0, ``pslverr_o`` known
+   * - Reset held for 40 core cycles
+     - Control outputs, ``scan_in_o``, ``prdata_o``
+     - 0, ``pslverr_o`` known
+   * - 8 TCK cycles after the release
+     - Control outputs, ``scan_in_o``, ``prdata_o``
+     - 0
+   * - APB reads of ID and STATUS
+     - Read data, ``pslverr_o``
+     - 0x4B4C0100 and 0, no error
+   * - After the reads
+     - ``prdata_o``, control outputs
+     - 0
+
+``tdo_o`` is printed but not checked, because it shows bit 0 of a TDR shift
+register, which is not reset. The harness also prints how many control
+outputs are unknown before the reset (11 of 13 in the run below), which shows
+that the run starts from X. It ends with ``gls_xtb: N passed, M failed``, and a run without that
+line fails.
+
+Results
+~~~~~~~
+
+``make gls`` fails when a step cannot run: a missing tool or cell model, a
+synthesis that leaves no netlist, a build error, a time-out (1,500 s for
+``smoke``, 300 s for the harness) or a run that ends without its summary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - ``make synth``, hierarchical and flat
+     - Flat netlist written
+     - 225 s
+   * - ``smoke`` on the netlist, Verilator
+     - TEST PASSED, run ended after 200 cycles
+     - 160 s to 296 s to build, under 1 s to run
+   * - Reset from X, Icarus
+     - 59 passed, 0 failed
+     - 3 s
+
+Note that these runs leave some things unchecked. Both simulators run at zero
+delay and ignore the specify blocks, and no SDF is annotated, so timing is
+checked by the static timing of ``make synth`` only. The netlist carries none
+of the RTL assertions, so only the checks of the testbench, the scoreboard and
+the BFMs apply. Only ``smoke`` runs on the netlist, and the signature script
+is not run on its streams. In Verilator the flops and the clock gate are the
+models of ``dv/gls``, not those of the PDK.
+
 Formal proofs
 -------------
 
@@ -383,31 +442,6 @@ tables are generated for 64 bits.
 
 .. list-table::
    :header-rows: 1
-
-   * - Point
-     - Outputs
-     - Expected
-   * - Reset asserted, 0.5 ns later and before a clock edge
-     - Control outputs
-     - 0, ``pslverr_o`` known
-   * - Reset held for 40 core cycles
-     - Control outputs, ``scan_in_o``, ``prdata_o``
-     - 0, ``pslverr_o`` known
-   * - 8 TCK cycles after the release
-     - Control outputs, ``scan_in_o``, ``prdata_o``
-     - 0
-   * - APB reads of ID and STATUS
-     - Read data, ``pslverr_o``
-     - 0x4B4C0100 and 0, no error
-   * - After the reads
-     - ``prdata_o``, control outputs
-     - 0
-
-``tdo_o`` is printed but not checked, because it shows bit 0 of a TDR shift
-register, which is not reset. The harness also prints how many control
-outputs are unknown before the reset (11 of 13 in the run below), which shows
-that the run starts from X. It ends with ``gls_xtb: N passed, M failed``, and a run without that
-line fails.
 
    * - Parameter
      - Product
@@ -530,35 +564,10 @@ What the proofs leave out:
 Results
 ~~~~~~~
 
-``make gls`` fails when a step cannot run: a missing tool or cell model, a
-synthesis that leaves no netlist, a build error, a time-out (1,500 s for
-``smoke``, 300 s for the harness) or a run that ends without its summary.
-
 The whole target took 112 s on 4 cores.
 
 .. list-table::
    :header-rows: 1
-
-   * - Step
-     - Result
-     - Time
-   * - ``make synth``, hierarchical and flat
-     - Flat netlist written
-     - 225 s
-   * - ``smoke`` on the netlist, Verilator
-     - TEST PASSED, run ended after 200 cycles
-     - 160 s to 296 s to build, under 1 s to run
-   * - Reset from X, Icarus
-     - 59 passed, 0 failed
-     - 3 s
-
-Note that these runs leave some things unchecked. Both simulators run at zero
-delay and ignore the specify blocks, and no SDF is annotated, so timing is
-checked by the static timing of ``make synth`` only. The netlist carries none
-of the RTL assertions, so only the checks of the testbench, the scoreboard and
-the BFMs apply. Only ``smoke`` runs on the netlist, and the signature script
-is not run on its streams. In Verilator the flops and the clock gate are the
-models of ``dv/gls``, not those of the PDK.
 
    * - Job
      - Result
