@@ -101,6 +101,7 @@ module kl_fv_abort
   kl_seq u_seq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (1'b0),
       .cfg_i          (cfg),
       .start_i        (start_i),
       .go_i           (scan_ready),

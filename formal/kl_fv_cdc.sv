@@ -20,7 +20,6 @@ module kl_fv_cdc
     input logic                      seed_push_ack_i,
     input logic                      seed_push_drop_i,
     input logic [FifoLevelWidth-1:0] fifo_level_i,
-    input logic                      start_i,
     input logic [ TapCountWidth-1:0] cmd_count_i,
     input logic [SeedCountWidth-1:0] seed_count_i
 );
@@ -87,20 +86,23 @@ module kl_fv_cdc
   end
 
   kl_rst_sync u_core_rst_sync (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .test_en_i(1'b0),
       .rst_no(core_rst_n)
   );
 
   kl_rst_sync u_tck_rst_sync (
-      .clk_i (tck_i),
+      .clk_i(tck_i),
       .rst_ni(trst_ni),
+      .test_en_i(1'b0),
       .rst_no(tck_rst_n)
   );
 
   kl_cmd_cdc u_cmd_cdc (
       .clk_i            (clk_i),
       .rst_ni           (core_rst_n),
+      .test_en_i        (1'b0),
       .cmd_req_i        (cmd_req),
       .cmd_i            (cmd),
       .cmd_ack_o        (cmd_ack),
@@ -125,7 +127,6 @@ module kl_fv_cdc
       .seed_push_ack_i  (seed_push_ack_i),
       .seed_push_drop_i (seed_push_drop_i),
       .fifo_level_i     (fifo_level_i),
-      .start_i          (start_i),
       .cmd_count_i      (cmd_count_i),
       .seed_count_i     (seed_count_i),
       .tap_seed_accept_o(),
@@ -136,6 +137,7 @@ module kl_fv_cdc
   kl_tdr u_tdr (
       .tck_i           (tck_i),
       .trst_ni         (tck_rst_n),
+      .test_en_i       (1'b0),
       .tdi_i           (tdi_i),
       .tdo_o           (),
       .tap_capture_dr_i(tap_capture_dr_i),

@@ -115,6 +115,7 @@ module kl_fv_mask
   kl_seq u_seq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (1'b0),
       .cfg_i          (cfg),
       .start_i        (start_i),
       .go_i           (go_i),
@@ -140,6 +141,7 @@ module kl_fv_mask
   kl_xmask u_xmask (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .test_en_i (1'b0),
       .cfg_i     (cfg),
       .start_i   (start_i),
       .shift_i   (shift),
@@ -156,6 +158,7 @@ module kl_fv_mask
   kl_sig u_sig (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .test_en_i(1'b0),
       .start_i (start_i),
       .masked_i(masked),
       .tag_i   (masked_tag),

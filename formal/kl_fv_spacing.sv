@@ -56,6 +56,7 @@ module kl_fv_spacing
   kl_seq dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (1'b0),
       .cfg_i          (cfg),
       .start_i        (start_i),
       .go_i           (go_i),
