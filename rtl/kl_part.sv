@@ -174,13 +174,12 @@ module kl_part
         end
       end
 
-      // Bound the wait for a stale reset acknowledge too, because an abort
-      // cannot end the exit.
+      // Keep the timer running into StReset, so that a stale acknowledge and
+      // the new one share a single RESET_TIMEOUT. An abort cannot end the exit.
       StExitWait: begin
         if (!part_rst_ack_i) begin
           state_d = StReset;
           part_rst_req_d = 1'b1;
-          timer_d = TimeoutWidth'(1);
         end else if (timer_expired) begin
           state_d = StIdle;
           iso_en_d = 1'b0;

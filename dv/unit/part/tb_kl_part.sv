@@ -486,6 +486,36 @@ module tb_kl_part;
     part_rst_ack = 1'b0;
     model_reset  = 1'b1;
 
+    // Share one reset timeout between a stale acknowledge and the new one
+    open_case("stale acknowledge and reset timeout after an abort");
+    clear_seen();
+    pulse_start();
+    enter_scan();
+    seq_idle = 1'b0;
+    model_reset = 1'b0;
+    part_rst_ack = 1'b1;
+    pulse_abort();
+    seq_idle = 1'b1;
+    while (scan_mode) tick();
+    fall_cycle = cycle;
+    tick(ResetTimeout - 5);
+    expect_bit("part_rst_req_o", part_rst_req, 1'b0);
+    part_rst_ack = 1'b0;
+    while (busy && cycle - fall_cycle <= 2 * int'(ResetTimeout) + 2) tick();
+    if (cycle - fall_cycle > int'(ResetTimeout) + 1) begin
+      fail($sformatf(
+           "exit after a stale acknowledge lasted %0d cycles, limit %0d",
+           cycle - fall_cycle,
+           ResetTimeout + 1
+           ));
+    end
+    if (!reset_req_seen) fail("part_rst_req_o never rose after the stale acknowledge fell");
+    expect_bit("reset_timeout_o", reset_timeout, 1'b1);
+    expect_bit("run_end_o", run_end, 1'b1);
+    expect_bit("part_rst_req_o", part_rst_req, 1'b0);
+    expect_bit("iso_en_o", iso_en, 1'b0);
+    model_reset = 1'b1;
+
     // Abort while the quiesce acknowledge is pending
     open_case("abort during entry");
     clear_seen();
