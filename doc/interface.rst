@@ -933,6 +933,11 @@ are set, and the run ends. In that case you must reset the partition before
 it is used again, because its flops hold scan data. ``part_rst_req_o`` is
 raised only while ``part_rst_ack_i`` is low.
 
+If ``part_rst_ack_i`` is still high from an earlier reset when
+``scan_mode_o`` falls, the request waits for it to fall. That wait counts
+toward the same RESET_TIMEOUT, so BUSY falls at most RESET_TIMEOUT + 1
+cycles after ``scan_mode_o`` falls, whether or not the acknowledge was stale.
+
 Abort
 ~~~~~
 
@@ -1097,6 +1102,18 @@ arbiter in the core domain; on a collision they alternate, the first
 collision after reset going to APB. Each half of the crossing is reset only
 by its own domain. The other domain's reset reaches it as a synchronized
 clear that is applied between commands.
+
+A core reset raises a notice to the TCK side, which drops the command or seed
+in flight and echoes the notice back. The core clears its notice when it sees
+the echo high. The echo can still be high from an earlier notice when two
+core resets come close together, so the TCK side takes no command or seed
+after a core notice until it has received the first status copy sent after
+the notice fell. The core sends that copy only after it has seen the echo
+fall, which completes the four-phase exchange. A command or seed sent before
+that copy is dropped as during the reset (RESULT 3, or DROPPED and OVERRUN).
+PENDING stays set in both captures until that copy has arrived, so wait for
+PENDING to clear after a core reset before you send. A status copy that is
+still waiting when the echo rises again is withdrawn and sent anew.
 
 TAP seed FIFO
 ~~~~~~~~~~~~~

@@ -240,7 +240,12 @@ module kl_cmd_cdc
   // A TCK reset withdraws the copy in flight, and a fresh copy marked
   // tck_cleared goes out once the clear is applied, so the TCK side has the
   // counters soon after its own reset ends.
-  assign mirror_withdraw = tck_notice_s && !tck_echo_q;
+  // A copy is also withdrawn when the echo rises while it waits. It was then
+  // launched on an echo low left over from before a core reset, and the TCK
+  // side, which ignores a copy that is already up when its notice falls,
+  // would never take it.
+  assign mirror_withdraw = (tck_notice_s && !tck_echo_q)
+                           || (mirror_req_q && !mirror_ack_s && core_echo_s);
   assign mirror_launch = !mirror_req_q && !mirror_ack_s && !core_notice_q && !core_echo_s
                          && !mirror_withdraw;
   assign mirror_taken = mirror_req_q && mirror_ack_s;

@@ -108,6 +108,7 @@ module kl_tdr
   logic                             mirror_armed_d;
   logic                             tck_notice_q;
   logic                             core_echo_q;
+  logic                             copy_seen_q;
 
   // Decoded TAP events
   logic                             access_update;
@@ -136,9 +137,12 @@ module kl_tdr
   // No command is taken while either reset notice is outstanding. A status
   // copy marked tck_cleared is taken earlier, because the core launched it
   // after applying the TCK reset.
+  // After a core reset notice, commands wait for the first status copy as
+  // well. The core sends that copy only once it has seen the echo fall, so a
+  // command taken before it can never meet a notice still on its way.
   assign access_update = tap_sel_access_i && tap_update_dr_i && tdr_q[AccessValidBit];
   assign seed_update = tap_sel_seed_i && tap_update_dr_i;
-  assign closed = core_notice_s || tck_notice_q;
+  assign closed = core_notice_s || tck_notice_q || !copy_seen_q;
   assign cmd_answer = cmd_req_q && cmd_ack_s;
   assign seed_answer = seed_req_q && seed_ack_s;
   assign mirror_take = mirror_req_s && !mirror_ack_q && mirror_armed_q && !core_notice_s
@@ -349,6 +353,7 @@ module kl_tdr
       mirror_armed_q <= 1'b0;
       tck_notice_q   <= 1'b1;
       core_echo_q    <= 1'b0;
+      copy_seen_q    <= 1'b0;
     end else begin
       cmd_req_q      <= cmd_req_d;
       cmd_pending_q  <= cmd_pending_d;
@@ -370,6 +375,7 @@ module kl_tdr
       mirror_armed_q <= mirror_armed_d;
       if (tck_echo_s) tck_notice_q <= 1'b0;
       core_echo_q <= core_notice_s;
+      copy_seen_q <= (copy_seen_q || mirror_take) && !core_notice_s;
     end
   end
 

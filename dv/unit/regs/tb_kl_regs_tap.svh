@@ -595,6 +595,83 @@ task automatic test_tap_reset_counts();
   check(!access_status.pending && access_status.count == 0, "command count 0 after a core reset");
 endtask
 
+// Two core resets close together around a seed
+// The first reset is applied a given number of TCK edges before the seed's
+// Update-DR, the second a given number of core cycles after it. Every seed
+// must end either pushed once or reported DROPPED.
+int          seed_pushed  [logic [63:0]];
+logic [63:0] trial_seeds  [$];
+bit          trial_dropped[$];
+
+always @(posedge clk) begin
+  if (rst_n && seed_push && seed_push_ack && !seed_push_drop) begin
+    if (seed_pushed.exists(seed_push_data)) seed_pushed[seed_push_data]++;
+    else seed_pushed[seed_push_data] = 1;
+  end
+end
+
+task automatic test_tap_double_core_reset();
+  seed_status_t status;
+  logic [63:0] value;
+  int update_target;
+  int pushed_count;
+  int dropped_count;
+  int wrong;
+  $display("[%0d] test: TAP seeds around two close core resets", cycle);
+  seed_delay = 1;
+  pushed_count = 0;
+  dropped_count = 0;
+  for (int lead = 3; lead <= 16; lead++) begin
+    for (int gap = 0; gap <= 20; gap++) begin
+      value = 64'hD0B1_0000_0000_0000 | 64'(lead * 256 + gap);
+
+      // Send the seed and place both resets around its Update-DR
+      @(negedge tck);
+      update_target = tck_edge + 69;
+      fork
+        tap_seed(value, status);
+        begin
+          while (tck_edge < update_target - lead) @(posedge tck);
+          core_reset();
+          while (tck_edge < update_target) @(posedge tck);
+          repeat (gap) @(posedge clk);
+          core_reset();
+        end
+      join
+
+      // Wait for the seed to settle and record its outcome
+      tap_idle(40);
+      tap_seed_status(status);
+      for (int poll = 0; poll < 20 && status.pending; poll++) begin
+        tap_idle(10);
+        tap_seed_status(status);
+      end
+      check(!status.pending, $sformatf("seed settles, lead %0d gap %0d", lead, gap));
+      trial_seeds.push_back(value);
+      trial_dropped.push_back(status.dropped);
+      if (status.dropped) dropped_count++;
+      else pushed_count++;
+    end
+  end
+
+  // Check every seed once all have settled
+  tap_idle(40);
+  wrong = 0;
+  foreach (trial_seeds[i]) begin
+    int count;
+    count = seed_pushed.exists(trial_seeds[i]) ? seed_pushed[trial_seeds[i]] : 0;
+    if (trial_dropped[i] ? count != 0 : count != 1) begin
+      wrong++;
+      check(1'b0, $sformatf(
+            "seed 0x%0h pushed %0d times, DROPPED %0b", trial_seeds[i], count, trial_dropped[i]));
+    end
+  end
+  check(wrong == 0, "every seed pushed once or reported DROPPED");
+  $display("[%0d] two core resets: %0d seeds pushed, %0d reported DROPPED, %0d wrong", cycle,
+           pushed_count, dropped_count, wrong);
+  check(pushed_count > 0 && dropped_count > 0, "both outcomes occur in the sweep");
+endtask
+
 task automatic run_tap_tests();
   @(negedge tck);
   trst_n = 1'b1;
@@ -608,4 +685,5 @@ task automatic run_tap_tests();
   test_tap_collisions();
   test_tap_resets();
   test_tap_reset_counts();
+  test_tap_double_core_reset();
 endtask
