@@ -184,3 +184,36 @@ in the README known issues.
        ``test_en_i`` high, checked by a probe and by an assertion in every
        gate; its last step, a run with ``test_en_i`` high, is a known
        failure) and ``make elab``
+   * - FR-1
+     - Found by the formal proofs (``abort``). An abort in scan meets a
+       ``part_rst_ack_i`` still high from an earlier reset. The exit waits
+       up to RESET_TIMEOUT cycles for it to fall and then up to
+       RESET_TIMEOUT cycles more for the new acknowledge, so BUSY falls about
+       CC_TIMEOUT + 2 RESET_TIMEOUT cycles after the abort, past the
+       specified bound.
+     - medium
+     - The reset timer keeps running from the fall of ``scan_mode_o``
+       through the request, so the stale acknowledge and the new one share
+       one RESET_TIMEOUT. The request still rises only with the acknowledge
+       low.
+     - ``make formal`` (``abort``, ``AbortBound_A``) and unit bench
+       ``unit_part`` (a stale acknowledge after an abort that falls late and
+       is never answered, BUSY down within RESET_TIMEOUT + 1 cycles of the
+       fall of ``scan_mode_o``)
+   * - FR-2
+     - Found by the formal proofs (``cdc``). A second core reset comes while
+       the TCK echo of the first notice is still high. The core takes that
+       old echo as the answer to its new notice, while the TCK side has
+       opened, taken a seed and later drops it for the new notice. The core
+       pushes the seed that the TDR reported as dropped, with the data of the
+       next seed, and pushes that next seed again when its own request comes.
+     - high
+     - After a core notice the TDR side takes no command or seed until the
+       first status copy sent after the notice fell, and the core sends that
+       copy only once it has seen the echo low. A copy still waiting when the
+       echo rises again is withdrawn, so it cannot be left up where the TDR
+       side ignores it.
+     - ``make formal`` (``cdc``, ``SeedNoReplay_A``, ``CmdNoReplay_A`` and
+       ``SeedStableInCore_A``) and unit bench ``unit_regs`` (a seed with a
+       core reset 3 to 16 TCK edges before its Update-DR and another 0 to 20
+       core cycles after it, every seed pushed once or reported DROPPED)

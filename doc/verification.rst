@@ -564,7 +564,9 @@ What the proofs leave out:
 Results
 ~~~~~~~
 
-The whole target took 112 s on 4 cores.
+The run below used 2 workers (``python3 scripts/run_formal.py -j 2``, the
+script of ``make formal``) on a loaded machine and took 300 s. ``make formal``
+fails, because ``mask`` is undecided.
 
 .. list-table::
    :header-rows: 1
@@ -574,35 +576,41 @@ The whole target took 112 s on 4 cores.
      - Time
    * - ``capture``
      - PASS
-     - 12 s
+     - 9 s
    * - ``spacing``
      - PASS
-     - 78 s
+     - 83 s
    * - ``mask``
-     - PASS
-     - 100 s
+     - UNKNOWN, time-out (also when run alone)
+     - 240 s
    * - ``fifo``
      - PASS, 18 cycles
-     - 53 s
+     - 36 s
    * - ``abort``
-     - FAIL (``AbortBound_A``), the other six properties proved
-     - 28 s
+     - PASS, all seven properties
+     - 79 s
    * - ``cdc``
-     - FAIL (``SeedNoReplay_A``)
-     - 76 s
+     - PASS, 34 steps
+     - 15 s
 
-``abort`` fails because the exit waits up to RESET_TIMEOUT cycles for a stale
-``part_rst_ack_i`` to fall and then up to RESET_TIMEOUT cycles more for the
-new acknowledge, so an abort can take about CC_TIMEOUT + 2 RESET_TIMEOUT
-cycles. The trace has RESET_TIMEOUT = 16 and needs 33 cycles against a bound
-of 33.
+``abort`` failed before FR-1 was fixed, because the exit waited up to
+RESET_TIMEOUT cycles for a stale ``part_rst_ack_i`` to fall and then up to
+RESET_TIMEOUT cycles more for the new acknowledge. ``cdc`` failed
+``SeedNoReplay_A`` before FR-2 was fixed, on two core resets close together.
+Both rows are in doc/design_review.rst.
 
-``cdc`` fails when a second core reset comes while the TCK echo of the first
-one is still high. The core takes that old echo as the answer to its new
-notice, clears the notice, and then starts a seed request that the TCK side
-has already reported as dropped, with the data of the next seed. That next
-seed is pushed again when its own request arrives. With ``--keep-going`` the
-same trace also fails ``CmdNoReplay_A`` and ``SeedStableInCore_A``.
+Every harness now ties ``test_en_i`` low. With it left open, as when the
+test enable first reached the units, ``mask`` fails ``MaskedChainSilent_A``
+in 4 s, because a free test enable opens the clock gates at will. ``mask``
+passed in 100 s before the test enable was added, and it has not been
+decided since.
+
+Note that the ``cdc`` bound is now tight. The TDR side takes a command only
+after a status copy, so the first command or seed reaches the core at step
+32 of the 34, and the first one after two core resets at step 33. The proof
+therefore checks only the first take in each trace. These steps were found
+with cover statements on a copy of the harness, which are not part of the
+job.
 
 A planted fault was applied to a copy of the RTL for each passing job, and
 the job found it: a capture timer loaded with CC_TIMEOUT + 1 and a request

@@ -156,12 +156,13 @@ Each line is a missed target, a feature not yet built, or a known weakness.
   minutes to compile, the key-on run about 8 minutes, and the 30 mutants
   about 5 minutes.
 - The coverage target and `make pnr` are not built yet.
-- `make formal` fails two of its six proofs. An abort can take about
-  CC_TIMEOUT + 2 RESET_TIMEOUT cycles, against the specified
-  CC_TIMEOUT + max(QUIESCE_TIMEOUT, RESET_TIMEOUT) + 16, when a stale
-  `part_rst_ack_i` is high at the exit (`abort`). A second core reset while
-  the TCK echo of the first is still high lets the core push a seed that the
-  TDR reported as dropped, and push the next seed twice (`cdc`).
+- `make formal` fails, because the `mask` proof times out at 240 s
+  (UNKNOWN) since the test enable reached the units. The other five pass.
+- The `cdc` proof of `make formal` is bounded at 34 steps, and the first
+  TAP command or seed reaches the core only at step 32, so it checks just
+  the first take of each trace.
+- After a core reset the TDR side drops every command and seed until the
+  first status copy arrives. A tester must wait for PENDING to clear.
 - Icarus 13 does not compile four RTL files (kl_regs_file, kl_cmd_cdc,
   kl_tdr, kl_sig). The X test (`dv/xtb`) passes them through Yosys first,
   which is more pessimistic about X than the RTL.
