@@ -6,7 +6,9 @@ abc pdr
 
 [script]
 read_slang -DKL_NO_ASSERT -I. kl_pkg.sv kl_tables_pkg.sv kl_clock_gate.sv kl_ram_sp.sv kl_tbl_seq.sv kl_seq.sv kl_xmask.sv kl_sig.sv kl_fv_mask.sv --top kl_fv_mask
-prep -top kl_fv_mask
+# Flatten first, so that the tied test enable folds away before the clock
+# gates are turned into enables
+prep -flatten -top kl_fv_mask
 formalff -declockgate
 
 [files]
