@@ -4,11 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below was shown with a failing
 case, and the plan was fixed before the RTL was written. A second reading of
-the plan added the three SR rows. DR-12 and DR-13 were found in the RTL later
-and fixed there. The last column names the test or run that
-covers the finding today; "not covered yet" means the fix is in the
-specification and the RTL but no test exercises it, and those rows also stand
-in the README known issues.
+the plan added the three SR rows. DR-12 to DR-15 were found in the RTL later,
+LR-1 in the first layout and the FR rows by the formal proofs, and each was
+fixed there. The last column names the test or run that
+covers the finding today.
 
 .. list-table::
    :header-rows: 1
@@ -50,7 +49,7 @@ in the README known issues.
      - high
      - A 64-entry TAP seed FIFO in the upper half of the seed macro, preloaded
        before start and topped up during the run.
-     - top test ``tap_deterministic`` (32 preloaded seeds at L + 4 per pattern, then a run with more seeds than preloaded); unit bench ``unit_prpg`` (a FIFO that drains and waits)
+     - top test ``tap_deterministic`` (32 preloaded seeds at L + 4 per pattern, then a run with more seeds than preloaded), ``tap_seed_stream`` (1,024 patterns with a TAP seed each, the stall cycles measured); unit bench ``unit_prpg`` (a FIFO that drains and waits)
    * - DR-5
      - A TAP seed left in the slot by an abort becomes seed 0 of the next run,
        and every later pattern runs one seed off.
@@ -108,7 +107,7 @@ in the README known issues.
      - medium
      - In deterministic mode SEED_COUNT may be 1 to 2^20. The limit of 64
        applies only to the seed table.
-     - unit bench ``unit_regs`` (SEED_COUNT up to 2^20 legal in deterministic mode, above 64 refused in table mode); no top-level run uses more than 64 TAP seeds yet
+     - unit bench ``unit_regs`` (SEED_COUNT up to 2^20 legal in deterministic mode, above 64 refused in table mode) and top test ``tap_seed_stream`` (1,024 TAP seeds, one per pattern)
    * - SR-2
      - A TCK reset asynchronously clears the core half of the crossing while
        the FIFO pointers it feeds keep running, so a seed can be half written.
@@ -177,13 +176,12 @@ in the README known issues.
        enable, so the reset reached a clock pin.
      - high
      - A static input ``test_en_i`` drives the test enable of every clock
-       gate, and no reset reaches a gate. The testbenches start with each
-       reset released, then assert and release it, so the reset values load
-       on a reset edge.
-     - top test ``test_enable`` (every gate passes every edge with
+       gate and bypasses both reset synchronizers, and no reset reaches a
+       gate. The testbenches start with each reset released, then assert and
+       release it, so the reset values load on a reset edge.
+     - top test ``test_enable`` (every gate passes every edge while idle with
        ``test_en_i`` high, checked by a probe and by an assertion in every
-       gate; its last step, a run with ``test_en_i`` high, is a known
-       failure) and ``make elab``
+       gate, then a run with it low) and ``make elab``
    * - FR-1
      - Found by the formal proofs (``abort``). An abort in scan meets a
        ``part_rst_ack_i`` still high from an earlier reset. The exit waits
