@@ -103,11 +103,10 @@ module kl_prpg
   assign prpg_step = {^(prpg_q & kl_tables_pkg::PrpgFeedback), prpg_q[PrpgWidth-1:1]};
 
   // A reseed never comes with a shift, so the three sources are picked by
-  // one-hot selects in a single AND-OR level. The selects are all low in
-  // reset, which clears the state on the first edge in reset.
-  assign prpg_reseed = rst_ni && reseed_load;
-  assign prpg_shift = rst_ni && shift_i;
-  assign prpg_hold = rst_ni && !(reseed_load || shift_i);
+  // one-hot selects in a single AND-OR level.
+  assign prpg_reseed = reseed_load;
+  assign prpg_shift = shift_i;
+  assign prpg_hold = !(reseed_load || shift_i);
   assign prpg_d = ({PrpgWidth{prpg_reseed}} & shadow_q) | ({PrpgWidth{prpg_shift}} & prpg_step)
                 | ({PrpgWidth{prpg_hold}} & prpg_q);
 
@@ -119,12 +118,16 @@ module kl_prpg
     assign scan_in_d[c] = prpg_d[Tap0] ^ prpg_d[Tap1] ^ prpg_d[Tap2];
   end
 
-  // Clear the state synchronously
-  // The state is seen only through scan_in_o, which is defined from the first
-  // edge in reset, so the clear in the selects replaces 64 asynchronous
-  // flops and their output inverters.
-  always_ff @(posedge clk_i) begin
-    prpg_q <= prpg_d;
+  // Hold the PRPG state
+  // The reset is kept out of the next-state logic, because in test mode it
+  // comes straight from the pin with a large fan-out. The state then holds
+  // in reset, so scan_in_o is 0 from the first edge in reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prpg_q <= '0;
+    end else begin
+      prpg_q <= prpg_d;
+    end
   end
 
   // Follow the PRPG without a reset of its own
