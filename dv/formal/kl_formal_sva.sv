@@ -329,6 +329,8 @@ module kl_cdc_sva (
 
 endmodule
 
+// Bind the copies into the RTL, never into a netlist
+`ifndef KL_GATE_LEVEL
 bind kl_seq kl_seq_sva u_formal_sva (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -402,3 +404,4 @@ bind kl_regs kl_cdc_sva u_formal_sva (
     .cmd_bits     (64'(cmd)),
     .seed         (seed_push_data_o)
 );
+`endif

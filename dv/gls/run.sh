@@ -92,7 +92,7 @@ mapfile -t packages < <(grep '_pkg\.sv$' rtl/kl_rtl.f)
 log "building the top-level testbench on the netlist with Verilator"
 smoke_status=FAIL
 mkdir -p "$build/obj"
-if verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+if verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique +define+KL_GATE_LEVEL \
   --timescale 1ps/1ps -Irtl "${packages[@]}" "$netlist" "${verilator_cells[@]}" "${rams[@]}" \
   -f dv/tb.f --top-module kl_tb -Mdir "$build/obj" -j "$jobs" > "$build/smoke_build.log" 2>&1; then
   smoke_built=$(date +%s)

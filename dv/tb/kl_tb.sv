@@ -185,13 +185,16 @@ module kl_tb;
       .scan_out_o(sample_out)
   );
 
-  // Watch every clock gate
+  // Watch every clock gate and the cover points
+  // Both look inside the RTL, so a gate-level build leaves them out.
+`ifndef KL_GATE_LEVEL
   bind kl_clock_gate kl_gate_probe u_gate_probe (
       .clk_i    (clk_i),
       .test_en_i(test_en_i),
       .clk_o    (clk_o)
   );
   kl_cover u_cover ();
+`endif
 
   kl_scoreboard u_sb (
       .clk_i          (clk),
