@@ -5,9 +5,14 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
 # Extract the routed parasitics
+# Write and read back the SPEF, as the flow's final report does, because
+# timing straight from the extraction database crashes this OpenROAD
 if {[env_var_exists_and_non_empty RCX_RULES]} {
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
+  set spef_file $::env(RESULTS_DIR)/kl_signoff.spef
+  write_spef $spef_file
+  read_spef $spef_file
   set parasitics rcx
 } else {
   estimate_parasitics -global_routing

@@ -84,7 +84,13 @@ module kl_part_bfm (
     part_reset_o   = 1'b0;
   end
 
+  // Check the block only after its first reset, because a gate-level run
+  // starts from a random state
+  bit reset_seen = 1'b0;
+  always @(negedge rst_ni) reset_seen = 1'b1;
+
   function automatic void report_error(input string message);
+    if (!reset_seen) return;
     error_count++;
     if (first_error == "") begin
       first_error = message;
