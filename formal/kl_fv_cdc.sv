@@ -53,17 +53,20 @@ module kl_fv_cdc
   logic seed_push_q = 1'b0;
   logic cmd_take;
   logic seed_take;
-  logic cmd_mark_q = 1'b0;
+  logic [2:0] cmd_mark_q = 3'd0;
   logic cmd_taken_q = 1'b0;
-  logic seed_mark_q = 1'b0;
+  logic [2:0] seed_mark_q = 3'd0;
   logic seed_taken_q = 1'b0;
   kl_tap_cmd_t cmd_held_q;
   logic [PrpgWidth-1:0] seed_held_q;
 
   // TCK side of the tracking
-  logic cmd_loaded_q = 1'b0;
+  logic [1:0] tck_edges_q = 2'd0;
+  logic [1:0] tck_edges_seen_q = 2'd0;
+  logic [1:0] tck_edges_seen_late_q = 2'd0;
+  logic [2:0] cmd_loaded_q = 3'd0;
   logic cmd_snap_q = 1'b0;
-  logic seed_loaded_q = 1'b0;
+  logic [2:0] seed_loaded_q = 3'd0;
   logic seed_snap_q = 1'b0;
   logic cmd_req_q = 1'b0;
   logic seed_req_q = 1'b0;
@@ -74,10 +77,22 @@ module kl_fv_cdc
   always_ff @(posedge clk_i) core_init_q <= 1'b0;
   always_ff @(posedge tck_i) tck_init_q <= 1'b0;
 
+  // Keep two core edges between TCK edges
+  // The block runs clk_i at 425 MHz and TCK at 50 MHz. With free clocks the
+  // solver can stall clk_i for several TCK cycles, which lets the TCK side
+  // read a stale echo and a stale status copy as answers to its own reset.
+  always_ff @(posedge tck_i) tck_edges_q <= tck_edges_q + 2'd1;
+
+  always_ff @(posedge clk_i) begin
+    tck_edges_seen_q      <= tck_edges_q;
+    tck_edges_seen_late_q <= tck_edges_seen_q;
+  end
+
   // Follow the TAP controller and the arbiter and FIFO answers
   always_comb begin
     if (core_init_q) assume (!rst_ni);
     if (tck_init_q) assume (!trst_ni);
+    assume (2'(tck_edges_q - tck_edges_seen_late_q) <= 2'd1);
     assume (!(tap_sel_access_i && tap_sel_seed_i));
     assume (32'(tap_capture_dr_i) + 32'(tap_shift_dr_i) + 32'(tap_update_dr_i) <= 1);
     if (tap_done_i) assume (tap_req && core_rst_n);
@@ -167,28 +182,35 @@ module kl_fv_cdc
   assign cmd_take  = core_rst_n && tap_req && !tap_req_q;
   assign seed_take = core_rst_n && seed_push && seed_push_ack_i;
 
-  // Mark what the core has taken
+  // Count what the core has taken
   // A core reset marks every command and seed sent so far as taken, because
-  // the core must never start one of them afterwards.
+  // the core must never start one of them afterwards. The marks count rather
+  // than toggle, because a TCK reset can withdraw a command that the core
+  // never sees, and the core can register a take after the next Update-DR.
   always_ff @(posedge clk_i) begin
     tap_req_q   <= core_rst_n && tap_req;
     seed_push_q <= core_rst_n && seed_push;
-    if (!core_rst_n || cmd_take) cmd_mark_q <= cmd_loaded_q;
-    if (!core_rst_n || seed_take) seed_mark_q <= seed_loaded_q;
+    if (!core_rst_n) begin
+      cmd_mark_q  <= cmd_loaded_q;
+      seed_mark_q <= seed_loaded_q;
+    end else begin
+      if (cmd_take) cmd_mark_q <= cmd_mark_q + 1'b1;
+      if (seed_take) seed_mark_q <= seed_mark_q + 1'b1;
+    end
     if (cmd_take) cmd_taken_q <= !cmd_taken_q;
     if (seed_take) seed_taken_q <= !seed_taken_q;
     if (cmd_take) cmd_held_q <= cmd;
     if (seed_push && !seed_push_q) seed_held_q <= seed;
   end
 
-  // Mark what the TAP side has sent
+  // Count what the TAP side has sent
   always_ff @(posedge tck_i) begin
     if (tck_rst_n && u_tdr.cmd_load) begin
-      cmd_loaded_q <= !cmd_loaded_q;
+      cmd_loaded_q <= cmd_loaded_q + 1'b1;
       cmd_snap_q   <= cmd_taken_q;
     end
     if (tck_rst_n && u_tdr.seed_load) begin
-      seed_loaded_q <= !seed_loaded_q;
+      seed_loaded_q <= seed_loaded_q + 1'b1;
       seed_snap_q   <= seed_taken_q;
     end
     cmd_req_q   <= tck_rst_n && cmd_req;
