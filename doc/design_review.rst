@@ -217,3 +217,26 @@ in the README known issues.
        ``SeedStableInCore_A``) and unit bench ``unit_regs`` (a seed with a
        core reset 3 to 16 TCK edges before its Update-DR and another 0 to 20
        core cycles after it, every seed pushed once or reported DROPPED)
+   * - FR-3
+     - Found by the formal proofs (``cdc``) with the depth raised to 56, and
+       not a fault of the RTL. ``clk_i`` stays high while ``tck_i`` rises
+       four times. Two TCK resets come close together, and the core never
+       sees the TCK notice fall between them, so its echo of the first notice
+       is still high. After its second reset the TDR side takes that echo as
+       the answer to its new notice, takes again the status copy that it
+       acknowledged before the reset, and loads a second command while the
+       core works on a first one whose request the reset withdrew. The
+       harness registers the take of the first command after the second
+       Update-DR, and its one-bit marks then show no new command. In the
+       real block ``clk_i`` runs at 425 MHz and TCK at 50 MHz. The TDR side
+       can load a command no earlier than one TCK cycle after its notice
+       falls, and by then the core has seen the notice fall, dropped its
+       echo and dropped the acknowledged copy, each within three core
+       cycles.
+     - none (proof harness)
+     - The harness keeps at least two rising edges of ``clk_i`` between two
+       rising edges of ``tck_i``, and it counts commands and seeds sent and
+       taken instead of toggling one bit, so a command withdrawn by a TCK
+       reset before the core sees it no longer hides the next one. The RTL is
+       unchanged.
+     - ``make formal`` (``cdc``, ``CmdNoReplay_A``, depth 58)

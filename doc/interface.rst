@@ -1125,6 +1125,11 @@ PENDING stays set in both captures until that copy has arrived, so wait for
 PENDING to clear after a core reset before you send. A status copy that is
 still waiting when the echo rises again is withdrawn and sent anew.
 
+The exchange relies on ``clk_i`` running at least twice as fast as
+``tck_i`` whenever TCK runs. Keep ``clk_i`` running while you use the TAP,
+because with a stopped core clock the TCK side can take an old echo as the
+answer to a second TCK reset.
+
 TAP seed FIFO
 ~~~~~~~~~~~~~
 

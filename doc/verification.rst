@@ -796,9 +796,13 @@ RAM of any size whose output is free after a write and whose contents are 0
 at power-up. All jobs except the crossing run on one clock. Yosys turns every
 ``kl_clock_gate`` into a clock enable (``formalff -declockgate``), so the
 gated registers keep their behaviour. The crossing job runs ``clk_i`` and
-``tck_i`` as two free clocks (``multiclock on``) with both resets free, each
-released through ``kl_rst_sync`` as in ``kl_top``. Every harness starts in
-reset and holds a free legal configuration for the whole proof. Once
+``tck_i`` as two clocks of free phase (``multiclock on``) with both resets
+free, each released through ``kl_rst_sync`` as in ``kl_top``. Between two
+rising edges of ``tck_i`` there are at least two rising edges of ``clk_i``.
+The product has 8.5, and with fully free clocks the solver stalls ``clk_i``
+for several TCK cycles, which the block never sees (FR-3 in the design
+review). Every harness starts in reset and holds a free legal configuration
+for the whole proof. Once
 ``test_en_i`` reaches the units, each harness ties it to 0 in the unit's port
 list.
 
@@ -827,7 +831,7 @@ Proofs
        TCK side takes an answer only after the core took the command or seed.
        The bundled data stays stable while the TCK request is up and while the
        core works on it.
-     - smtbmc (yices), bounded, 34 steps of either clock
+     - smtbmc (yices), bounded, 58 steps of either clock
    * - ``capture``
      - ``kl_seq``
      - ``cc_req_o`` rises only on an edge that sampled ``cc_ack_i`` low, is
@@ -868,7 +872,12 @@ What the proofs leave out:
   covered by simulation only.
 * ``fifo`` and ``cdc`` are bounded. The FIFO depth fills and overflows the
   four-seed FIFO but does not cover several runs back to back. The crossing
-  depth covers one command or seed round trip with a reset of either side.
+  depth covers the first command and the first seed that the core takes
+  after two core resets, but not a second one (see Results).
+* ``cdc`` counts the commands and seeds sent and taken since the last core
+  reset. A command or seed that a TCK reset withdraws before the core sees
+  it stays counted as sent until the next core reset, so one replay after it
+  would not be found.
 * ``fifo`` compares one bit of every byte of the seed, each at a different
   position, because the seed path moves whole bytes and never looks at
   their value.
@@ -883,9 +892,9 @@ What the proofs leave out:
 Results
 ~~~~~~~
 
-The run below used 2 workers (``python3 scripts/run_formal.py -j 2``, the
-script of ``make formal``) on a loaded machine and took 300 s. ``make formal``
-fails, because ``mask`` is undecided.
+The run below used 4 workers (``python3 scripts/run_formal.py``, the script
+of ``make formal``) on a machine with a load of about 12 on 8 cores and took
+155 s. Every proof passed.
 
 .. list-table::
    :header-rows: 1
@@ -895,41 +904,50 @@ fails, because ``mask`` is undecided.
      - Time
    * - ``capture``
      - PASS
-     - 9 s
+     - 11 s
    * - ``spacing``
      - PASS
-     - 83 s
+     - 65 s
    * - ``mask``
-     - UNKNOWN, time-out (also when run alone)
-     - 240 s
+     - PASS
+     - 97 s
    * - ``fifo``
      - PASS, 18 cycles
-     - 36 s
+     - 50 s
    * - ``abort``
      - PASS, all seven properties
-     - 79 s
+     - 99 s
    * - ``cdc``
-     - PASS, 34 steps
-     - 15 s
+     - PASS, 58 steps
+     - 155 s
 
 ``abort`` failed before FR-1 was fixed, because the exit waited up to
 RESET_TIMEOUT cycles for a stale ``part_rst_ack_i`` to fall and then up to
 RESET_TIMEOUT cycles more for the new acknowledge. ``cdc`` failed
 ``SeedNoReplay_A`` before FR-2 was fixed, on two core resets close together.
-Both rows are in doc/design_review.rst.
+With fully free clocks and one-bit marks, ``cdc`` at a depth of 56 failed
+``CmdNoReplay_A`` at step 39 on a trace that the block cannot see (FR-3).
+Both changes to the harness were needed. With the clock ratio alone, an
+``abc pdr`` run of the harness failed at step 128 on a TCK reset that meets
+an Update-DR, which the one-bit marks counted as a command sent. The rows are
+in the design review.
 
 Every harness now ties ``test_en_i`` low. With it left open, as when the
 test enable first reached the units, ``mask`` fails ``MaskedChainSilent_A``
 in 4 s, because a free test enable opens the clock gates at will. ``mask``
-passed in 100 s before the test enable was added, and it has not been
-decided since.
+passed in 100 s before the test enable was added, and it passes again now
+that the job flattens the design first.
 
-Note that the ``cdc`` bound is now tight. The TDR side takes a command only
-after a status copy, so the first command or seed reaches the core at step
-32 of the 34, and the first one after two core resets at step 33. The proof
-therefore checks only the first take in each trace. These steps were found
-with cover statements on a copy of the harness, which are not part of the
-job.
+Note that the ``cdc`` bound is tight. With the clock ratio, the first
+command and the first seed reach the core at step 52, and the first ones
+after two core resets also at step 52. A depth of 58 is the largest that
+finishes in about two minutes, so the proof checks the first take after two
+core resets and no second one. Two commands and two seeds after two core
+resets were not reached by step 74 of a reachability run, which had taken
+6 minutes by then. These steps were found with cover statements and a
+reachability assertion on copies of the harness, which are not part of the
+job. An unbounded ``abc pdr`` run of the final harness was stopped
+undecided after about 2 minutes.
 
 A planted fault was applied to a copy of the RTL for each passing job, and
 the job found it: a capture timer loaded with CC_TIMEOUT + 1 and a request

@@ -161,12 +161,10 @@ Each line is a missed target, a feature not yet built, or a known weakness.
   minutes to compile, the key-on run about 8 minutes, and the 30 mutants
   about 5 minutes.
 - The coverage target and `make pnr` are not built yet.
-- `make formal` fails two of its six proofs. An abort can take about
-  CC_TIMEOUT + 2 RESET_TIMEOUT cycles, against the specified
-  CC_TIMEOUT + max(QUIESCE_TIMEOUT, RESET_TIMEOUT) + 16, when a stale
-  `part_rst_ack_i` is high at the exit (`abort`). A second core reset while
-  the TCK echo of the first is still high lets the core push a seed that the
-  TDR reported as dropped, and push the next seed twice (`cdc`).
+- The crossing proof (`cdc`) is bounded at 58 steps, which covers the first
+  command and seed after two core resets but not a second one. It assumes
+  at least two core clock edges per TCK cycle, and it misses one replay
+  after a command that a TCK reset withdrew before the core saw it.
 - `make ci` took 29.2 minutes on a clean clone (`.ci/run`, `KL_JOBS=2`) on a
   machine shared with other jobs (load 10 to 33 on 8 cores), with a 300 s
   stand-in for `make formal`. The regression took 13.6 minutes and the 30
