@@ -230,7 +230,7 @@ in the README known issues.
        Update-DR, and its one-bit marks then show no new command. In the
        real block ``clk_i`` runs at 425 MHz and TCK at 50 MHz. The TDR side
        can load a command no earlier than one TCK cycle after its notice
-       falls, and by then the core has seen the notice fall, dropped its
+       falls, and by then the core has seen the notice fall, lowered its
        echo and dropped the acknowledged copy, each within three core
        cycles.
      - none (proof harness)

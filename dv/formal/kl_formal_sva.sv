@@ -278,13 +278,13 @@ module kl_cdc_sva (
   logic seed_push_q;
   logic cmd_take;
   logic seed_take;
-  logic cmd_mark_q = 1'b0;
+  logic [2:0] cmd_mark_q = 3'd0;
   logic cmd_taken_q = 1'b0;
-  logic seed_mark_q = 1'b0;
+  logic [2:0] seed_mark_q = 3'd0;
   logic seed_taken_q = 1'b0;
-  logic cmd_loaded_q = 1'b0;
+  logic [2:0] cmd_loaded_q = 3'd0;
   logic cmd_snap_q = 1'b0;
-  logic seed_loaded_q = 1'b0;
+  logic [2:0] seed_loaded_q = 3'd0;
   logic seed_snap_q = 1'b0;
   logic [63:0] cmd_held_q;
   logic [63:0] seed_held_q;
@@ -292,26 +292,31 @@ module kl_cdc_sva (
   assign cmd_take  = rst_ni && tap_req && !tap_req_q;
   assign seed_take = rst_ni && seed_push && seed_push_ack;
 
-  // Mark what the core has taken, and everything sent before a core reset
+  // Count what the core has taken, and everything sent before a core reset
   always_ff @(posedge clk_i) begin
     tap_req_q   <= rst_ni && tap_req;
     seed_push_q <= rst_ni && seed_push;
-    if (!rst_ni || cmd_take) cmd_mark_q <= cmd_loaded_q;
-    if (!rst_ni || seed_take) seed_mark_q <= seed_loaded_q;
+    if (!rst_ni) begin
+      cmd_mark_q  <= cmd_loaded_q;
+      seed_mark_q <= seed_loaded_q;
+    end else begin
+      if (cmd_take) cmd_mark_q <= cmd_mark_q + 1'b1;
+      if (seed_take) seed_mark_q <= seed_mark_q + 1'b1;
+    end
     if (cmd_take) cmd_taken_q <= !cmd_taken_q;
     if (seed_take) seed_taken_q <= !seed_taken_q;
     if (cmd_take) cmd_held_q <= cmd_bits;
     if (seed_push && !seed_push_q) seed_held_q <= seed;
   end
 
-  // Mark what the TAP side has sent
+  // Count what the TAP side has sent
   always_ff @(posedge tck_i) begin
     if (trst_ni && cmd_load) begin
-      cmd_loaded_q <= !cmd_loaded_q;
+      cmd_loaded_q <= cmd_loaded_q + 1'b1;
       cmd_snap_q   <= cmd_taken_q;
     end
     if (trst_ni && seed_load) begin
-      seed_loaded_q <= !seed_loaded_q;
+      seed_loaded_q <= seed_loaded_q + 1'b1;
       seed_snap_q   <= seed_taken_q;
     end
   end
