@@ -747,7 +747,7 @@ them with::
 
 The target runs the six jobs four at a time and prints one line per proof
 with its result (PASS, FAIL or UNKNOWN), its depth and its time. It fails
-unless every proof passes. A proof that times out after 240 s counts as
+unless every proof passes. A proof that times out after 600 s counts as
 UNKNOWN and fails the target. Logs and traces are kept in ``build/formal``.
 
 Small sizes

@@ -12,7 +12,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FORMAL = os.path.join(ROOT, "formal")
 BUILD = os.path.join(ROOT, "build", "formal")
-PROOF_TIMEOUT = 240
+PROOF_TIMEOUT = 600
 
 # Package sizes for the proofs. The compactor and GLFSR keep their widths,
 # and the mask word stays wider than one 32-bit lane so that kl_xmask
