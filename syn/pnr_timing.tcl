@@ -4,37 +4,43 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
-# Extract the routed parasitics
-# Write and read back the SPEF, as the flow's final report does, because
-# timing straight from the extraction database crashes this OpenROAD
-if {[env_var_exists_and_non_empty RCX_RULES]} {
-  define_process_corner -ext_model_index 0 X
-  extract_parasitics -ext_model_file $::env(RCX_RULES)
-  set spef_file $::env(RESULTS_DIR)/kl_signoff.spef
-  write_spef $spef_file
-  read_spef $spef_file
-  set parasitics rcx
-} else {
-  estimate_parasitics -global_routing
-  set parasitics global_routing
+# Read the parasitics that the flow extracted from the routed layout
+# Extracting again in this session crashes this OpenROAD, so the flow's own
+# SPEF is used and its absence is an error.
+set spef_file $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef_file]} {
+  puts "Error: no routed parasitics in $spef_file"
+  exit 1
 }
+read_spef $spef_file
+set parasitics rcx
 
 set out [open $::env(KL_PNR_REPORT) w]
 puts $out "parasitics $parasitics"
 
+# Return the worst slack of the paths found, or none
+# The slack is read at once, because the next search frees the path objects.
+proc worst_path_slack {args} {
+  set worst "none"
+  foreach path [find_timing_paths {*}$args] {
+    set slack [get_property $path slack]
+    if {$worst == "none" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
 # Write the worst slack per corner and clock
 foreach corner {WC BC} {
   foreach clock {core_clk tck} {
-    set setup_paths [find_timing_paths -corner $corner -path_delay max -group_path_count 1 \
-      -to [get_clocks $clock]]
-    set hold_paths [find_timing_paths -corner $corner -path_delay min -group_path_count 1 \
-      -to [get_clocks $clock]]
-    foreach {kind paths} [list setup $setup_paths hold $hold_paths] {
-      if {[llength $paths] == 0} {
+    foreach {kind delay} {setup max hold min} {
+      set worst [worst_path_slack -corner $corner -path_delay $delay -group_path_count 1 \
+        -to [get_clocks $clock]]
+      if {$worst == "none"} {
         puts $out [format "slack %s %s %s none" $kind $corner $clock]
       } else {
-        puts $out [format "slack %s %s %s %.1f" $kind $corner $clock \
-          [get_property [lindex $paths 0] slack]]
+        puts $out [format "slack %s %s %s %.1f" $kind $corner $clock $worst]
       }
     }
   }
@@ -42,15 +48,13 @@ foreach corner {WC BC} {
 
 # Write the enable slack of every clock gate
 set gate_pins [get_pins -quiet -hierarchical */ENA]
-set gate_worst ""
 foreach pin $gate_pins {
   foreach corner {WC BC} {
     foreach kind {max min} {
-      set paths [find_timing_paths -corner $corner -path_delay $kind -to $pin]
-      if {[llength $paths] == 0} {
+      set slack [worst_path_slack -corner $corner -path_delay $kind -to $pin]
+      if {$slack == "none"} {
         continue
       }
-      set slack [get_property [lindex $paths 0] slack]
       set key "$kind $corner"
       if {![info exists gate_worst_slack($key)] || $slack < $gate_worst_slack($key)} {
         set gate_worst_slack($key) $slack
@@ -67,7 +71,6 @@ foreach key [lsort [array names gate_worst_slack]] {
 # Write the design size
 set block [ord::get_db_block]
 set cells 0
-set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isFiller] || [$master getType] == "CORE_WELLTAP"} {
@@ -76,7 +79,7 @@ foreach inst [$block getInsts] {
   incr cells
 }
 puts $out [format "instances %d" $cells]
-puts $out [format "design_area %s" [sta::format_area [rsz::design_area] 0]]
+puts $out [format "design_area %.1f" [expr {[rsz::design_area] * 1e12}]]
 puts $out [format "utilization %.1f" [expr {100.0 * [rsz::utilization]}]]
 
 # Count signal nets with two or more pins and no routed wire
