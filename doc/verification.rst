@@ -1066,14 +1066,14 @@ synthesis that leaves no netlist, a build error, a time-out (1,500 s for
      - Result
      - Time
    * - ``make synth``, hierarchical and flat
-     - Flat netlist written
-     - 225 s
+     - Flat netlist of the release, 11,443 cells and 3 macros
+     - 464 s
    * - ``smoke`` on the netlist, Verilator
      - TEST PASSED, run ended after 200 cycles
-     - 160 s to 296 s to build, under 1 s to run
+     - 836 s to build on a loaded machine, under 1 s to run
    * - Reset from X, Icarus
      - 59 passed, 0 failed
-     - 3 s
+     - 7 s
 
 Note that these runs leave some things unchecked. Both simulators run at zero
 delay and ignore the specify blocks, and no SDF is annotated, so timing is
@@ -1081,7 +1081,11 @@ checked by the static timing of ``make synth`` only. The netlist carries none
 of the RTL assertions, so only the checks of the testbench, the scoreboard and
 the BFMs apply. Only ``smoke`` runs on the netlist, and the signature script
 is not run on its streams. In Verilator the flops and the clock gate are the
-models of ``dv/gls``, not those of the PDK.
+models of ``dv/gls``, not those of the PDK. The gate-level build defines
+``KL_GATE_LEVEL``, which leaves out the clock-gate probe, the cover points and
+the concurrent copies of the proofs, because they look inside the RTL. The
+BFMs report errors only after the first reset, because the netlist starts
+from a random state and its outputs mean nothing before that.
 
 Continuous integration
 ----------------------
