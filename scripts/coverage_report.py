@@ -25,6 +25,7 @@ UNITS = {
     "kl_xmask": ["kl_xmask"],
     "kl_sig": ["kl_sig"],
     "kl_diag": ["kl_diag"],
+    "kl_input_stage": ["kl_input_stage"],
     "shared wrappers": ["kl_sync", "kl_rst_sync", "kl_clock_gate", "kl_ram_sp", "kl_tbl_seq"],
 }
 # Packages and the wiring top level may hold no points; they still count in the total

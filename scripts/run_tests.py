@@ -142,9 +142,12 @@ def main():
     for name in os.listdir(COVERAGE):
         if name.endswith(".dat") and (not args.only or name[:-len(".dat")] in labels):
             os.remove(os.path.join(COVERAGE, name))
+    # The capture-count faults run a deliberately broken testbench, so their
+    # runs leave no coverage data
     measured = [name for kind, name, _ in work
                 if (kind == "top" and coverage_on())
-                or os.path.isdir(os.path.join(ROOT, "dv", "unit", name[len("unit_"):]))]
+                or (os.path.isdir(os.path.join(ROOT, "dv", "unit", name[len("unit_"):]))
+                    and name != "unit_bfm_faults")]
     with open(os.path.join(COVERAGE, "runs.txt"), "w", encoding="utf-8") as handle:
         handle.write(f"# {'partial' if args.only else 'full'} regression\n")
         handle.writelines(f"{name}\n" for name in measured)
