@@ -1091,11 +1091,12 @@ Continuous integration
 ----------------------
 
 ``make ci`` is the test command of the repository, and ``.ci/run`` calls it
-on a clean clone. It starts ``make lint``, ``make elab``, ``make formal`` and
-``make test`` together, then runs ``make coverage`` on the data that the
-regression left and ``make mutants-ci``. Every target runs even when an
-earlier one fails, each prints ``ci: <target> passed in <n> s`` or
-``FAILED``, and ``make ci`` fails when any of them fails. Every target can
+on a clean clone. It starts ``make lint``, ``make elab``, ``make formal``,
+``make mutants-ci`` and ``make test`` together, because the long
+single-threaded runs of the regression leave cores free, and then runs
+``make coverage`` on the data that the regression left. Every target runs
+even when an earlier one fails, each prints ``ci: <target> passed in <n> s``
+or ``FAILED``, and ``make ci`` fails when any of them fails. Every target can
 also be run alone.
 
 The regression is built once, with coverage, and the same build runs every
@@ -1110,15 +1111,11 @@ lookups fold to constants. Without it the loop runs on every shift and takes
 a third of the key-on run. The sample circuit holds its state while a test
 uses the ring chains, because nothing reads it then.
 
-One run of ``.ci/run`` on a clean clone, with ``KL_JOBS=2`` and a stand-in
-for ``make formal`` that sleeps 300 s and occupies no core, took 29.2
-minutes. The machine was
-shared with other jobs, at a one-minute load of 10 to 33 (mean 18) on 8
-cores, so the times are upper bounds. In that run the regression and the
-coverage target failed, because ``abort_phases`` was too short and a
-parameterized copy of kl_sync belonged to no unit. Both were fixed after it.
-The full regression (47 of 47 passing) and ``make coverage`` then passed,
-but ``make ci`` has not been run again.
+The last run of ``.ci/run`` on a clean clone, with an empty HOME and
+nothing else on the 8 cores, passed in 1,552 s (25.9 minutes). An earlier
+run on the same commit but for two fixes in the coverage report took 1,902 s
+while a layout ran beside it, and failed only in ``make coverage``, on the
+two report bugs since fixed.
 
 .. list-table::
    :header-rows: 1
@@ -1127,22 +1124,22 @@ but ``make ci`` has not been run again.
      - Wall time
      - Runs beside
    * - ``lint``
-     - 124 s
-     - elab, formal, test
+     - 114 s
+     - elab, formal, mutants-ci, test
    * - ``elab``
-     - 3 s
-     - lint, formal, test
-   * - ``formal`` (stand-in)
-     - 300 s
-     - lint, elab, test
+     - 2 s
+     - lint, formal, mutants-ci, test
+   * - ``formal``
+     - 169 s
+     - lint, elab, mutants-ci, test
+   * - ``mutants-ci``
+     - 559 s
+     - lint, elab, formal, test
    * - ``test``
-     - 817 s, of which 400 s build and 403 s key-on run
-     - lint, elab, formal
+     - 1,549 s, of which 852 s for the build and 411 s for the key-on run
+     - lint, elab, formal, mutants-ci
    * - ``coverage``
      - 1 s
-     - alone
-   * - ``mutants-ci``
-     - 933 s
      - alone
 
 The key-on run (``measure_keyon``) took 449 s of CPU time before the

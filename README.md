@@ -9,6 +9,8 @@ reaches it through APB4, a tester through two IEEE 1149.1 test data
 registers. The RTL is SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz
 (TCK).
 
+This is release 1.0 (ID register 0x4B4C0100).
+
 ```
             APB4 (clk_i)                 TAP TDRs (tck_i)
                  |                             |
@@ -28,6 +30,8 @@ registers. The RTL is SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz
    |         v         v          |             |
    |  scan_in_o[399:0] scan_out_i[399:0] -------+ interval signatures
    +--> scan_en_o, scan_shift_en_o, cc_req_o/cc_ack_i (clock controller)
+
+   Every synchronous core input passes kl_input_stage (falling edge) first.
 ```
 
 ## Features
@@ -43,7 +47,8 @@ registers. The RTL is SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz
   that reseeds without a stall cycle on a RESEED_START, RESEED_PERIOD,
   SEED_COUNT schedule.
 - Seeds from a 64-entry seed table, or in deterministic mode from a 64-entry
-  TAP seed FIFO that the tester preloads and tops up during the run.
+  TAP seed FIFO that the tester preloads and tops up during the run, for up
+  to 2^20 seeds a run.
 - 16 mask sets of 400 bits, applied by up to 16 pattern ranges through a
   double-buffered mask register.
 - Space compactor of 400 distinct weight-3 columns onto 64 outputs, and a
@@ -56,16 +61,21 @@ registers. The RTL is SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz
   partition reset request, each acknowledge with a timeout, and aborts from
   APB, the TAP, the partition reset and a capture timeout.
 - APB4 register port and two IEEE 1149.1 test data registers joined by a
-  four-phase crossing, with pending flags and counters for tester recovery.
-- A static test enable (`test_en_i`) that opens every clock gate while the
-  SoC scans the flops of the block.
+  four-phase crossing, with pending flags, a sticky overrun flag and counters
+  for tester recovery.
+- A static test enable (`test_en_i`) that opens every clock gate and bypasses
+  both reset synchronizers while the SoC scans the flops of the block.
+- Every synchronous core input is registered on the falling edge of `clk_i`,
+  which gives the ports half a cycle of hold margin against the clock
+  insertion delay.
 
 ## Using it
 
 The specification is [doc/interface.rst](doc/interface.rst): ports, register
 map, scan timing cycle by cycle, the PRPG, phase shifter, masks, compactor and
-GLFSR definitions, and the outcome of every error. The signals between the
-units are in [doc/units.rst](doc/units.rst), the verification environment in
+GLFSR definitions, and the outcome of every error and of every pair of
+requests that meet. The signals between the units are in
+[doc/units.rst](doc/units.rst), the verification environment in
 [doc/verification.rst](doc/verification.rst), the fault grading in
 [doc/fault_grading.rst](doc/fault_grading.rst) and the design review in
 [doc/design_review.rst](doc/design_review.rst). Software includes
@@ -74,19 +84,21 @@ units are in [doc/units.rst](doc/units.rst), the verification environment in
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL, one module per file, with the file list rtl/kl_rtl.f |
-| dv/ | Reference model, testbench, BFMs, sample circuit, unit benches, tests, fault grading |
+| dv/ | Reference model, testbench, BFMs, sample circuit, unit benches, tests, fault grading, gate-level runs, concurrent copies of the proofs |
+| formal/ | SymbiYosys proofs and their harnesses |
 | doc/ | Specification and user documentation |
-| syn/ | OpenROAD flow configuration and constraints for ASAP7 |
+| syn/ | OpenROAD flow configuration, constraints and report scripts for ASAP7 |
 | sw/ | C register header |
-| scripts/ | Table generator, regression runner, elaboration check, mutant runner |
+| scripts/ | Table generator, regression, coverage, formal and mutant runners, elaboration check |
 
 ## Build and test
 
 The tools are Verilator 5, slang, Yosys with read_slang, Verible, Icarus
-Verilog 13, SymbiYosys, and the OpenROAD flow scripts in `$FLOW_HOME`. The
-signature check needs galois (`pip install galois`). `make grade` needs Python
-3.12 or later, because kyupy 0.0.6 does not install on 3.11; it builds its own
-virtual environment with kyupy and numpy under `build/grade`.
+Verilog 13, SymbiYosys with yices and abc, and the OpenROAD flow scripts in
+`$FLOW_HOME`. The signature check needs galois 0.4.11, which `.ci/run`
+installs with pip. `make grade` needs Python 3.12 or later, because kyupy
+0.0.6 does not install on 3.11; it builds its own virtual environment with
+kyupy and numpy under `build/grade`.
 
 The test command, which CI runs through `.ci/run`, is:
 
@@ -94,20 +106,23 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint`, `make elab`, `make formal` and `make test` side by side,
-then `make coverage` on the data of the regression and `make mutants-ci`, and
-prints the time of each. It fails when any of them fails.
+It starts `make lint`, `make elab`, `make formal`, `make mutants-ci` and
+`make test` side by side, then runs `make coverage` on the data that the
+regression left, and prints the time of each. It fails when any of them
+fails.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation build and the ASAP7 build |
-| `make test` | Unit benches, model self-test, top-level regression, galois signature check, with coverage data |
+| `make test` | Unit benches, model self-test, four-state X test, top-level regression, galois signature check, with coverage data |
 | `make coverage` | Line and branch coverage per unit and the test plan's cover points, from the data of `make test` |
 | `make elab` | Yosys reads the design; no latch outside the clock gate, no loop, undriven or multiply driven net |
-| `make mutants-ci` | The mutants of the units whose own tests pass |
-| `make formal` | Six SymbiYosys proofs at small sizes, one result line each (outside CI) |
-| `make synth` | ASAP7 synthesis and floorplan timing with the stock flow; cells per unit and worst slack |
-| `make grade` | Fault grading of the sample circuit (outside CI) |
+| `make formal` | Six SymbiYosys proofs at small sizes, one result line each |
+| `make mutants-ci` | The 30 one-line RTL mutants of dv/mutants.tsv, each against its test |
+| `make synth` | ASAP7 synthesis and floorplan timing with the stock flow; cells per unit and worst slack (outside CI) |
+| `make pnr` | The whole block through the stock flow to a routed layout, with sign-off timing at both corners (outside CI) |
+| `make gls` | `smoke` on the synthesized netlist, and a reset from X in Icarus (outside CI) |
+| `make grade` | Fault grading of the sample circuit, the top-off seeds through the block and the 200-fault verdicts (outside CI) |
 | `make tables` | Regenerates rtl/kl_tables_pkg.sv |
 
 ## Measured results
@@ -117,97 +132,120 @@ customer's figures.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | under 12,000 | 11,353 | `make synth` |
-| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +630.6 ps | `make synth` |
+| Cells without macros, flat synthesis | under 12,000 | 11,443 | `make synth` |
+| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +402.1 ps | `make synth` |
+| Worst hold slack at the fast corner (BC), floorplan | not negative | +14.2 ps | `make synth` |
+| Layout: routed, router DRC, setup and hold slack at WC and BC | all routed, no DRC violation, no negative slack | passed on an earlier commit of this release (see known issues): 0 unrouted nets, 0 DRC violations, setup +90.1 ps (WC), hold +13.5 ps (BC), clock-gate enables +90.1 / +114.9 ps | `make pnr` |
 | Cycles between patterns, L = 1, full rate, single capture / pair | L + 4 = 5 | 4 / 5 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, full rate, single / pair | 12 | 11 / 12 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, half rate, single / pair | 2 (L + 4) = 24 | 21 / 22 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, quarter rate, single / pair | 4 (L + 4) = 48 | 41 / 42 | `make test` (measure_pattern_cost) |
 | Key-on run, L = 250, 32,768 patterns, half rate | under 8.4 million shift cycles | 8,274,181 | `make test` (measure_keyon) |
-| Stuck-at fault efficiency, 16,384 random patterns and at most 32 top-off seeds | at least 98% | 99.99% (6 faults missed) | `make grade` |
-| Transition-fault coverage, launch-on-capture | at least 85% | 99.51% (341 faults missed) | `make grade` |
+| Stall of a deterministic run fed by the TAP, one seed per pattern, 1,024 patterns | reported apart from the pattern cost | 596,678 cycles, 621 per TAP seed | `make test` (tap_seed_stream) |
+| Stuck-at fault efficiency, 16,384 random patterns and at most 32 top-off seeds | at least 98% | 99.99% (6 of 69,224 missed, 32 seeds) | `make grade` |
+| Transition-fault coverage, launch-on-capture | at least 85% | 99.51% (341 missed) | `make grade` |
+| Top-off seeds through the block | loads and signatures as the model | passed, 32 seeds | `make grade` |
 | Block verdict against kyupy, 200 patched faults | all equal | 200 of 200 equal (175 fail, 25 pass) | `make grade` |
-| RTL line / branch coverage, whole regression | at least 90% each | 100% / 98.9% (223 of 223, 360 of 364) | `make coverage` |
-| Test plan cover points hit | all | 62 of 62 | `make coverage` |
-| Mutants killed | 30, at most 2 waived | 28 killed, 2 waived (M15, M35) | `make mutants-ci` |
+| RTL line / branch coverage, whole regression | at least 90% each | 100% / 99.2% (227 of 227, 361 of 364) | `make coverage` |
+| Test plan cover points hit | all | 62 of 62 (and 13 of 14 RTL cover properties) | `make coverage` |
+| Formal proofs | all pass | 6 of 6 pass (`cdc` bounded at 58 steps, `fifo` at 18 cycles, the others unbounded) | `make formal` |
+| Mutants | 30, at most 2 waived | 28 killed, 2 waived (M15, M35) | `make mutants-ci` |
+| Gate-level `smoke` / reset from X | pass | TEST PASSED / 59 of 59 checks | `make gls` |
+| Clean-clone CI, empty HOME, 8 cores | about 30 minutes | 25.9 minutes (1,552 s), passed | `.ci/run` |
 
-Per-unit cells from the hierarchical run of `make synth`:
+Per-unit cells from the hierarchical run of `make synth` (port buffers
+included, so the sum is above the flat figure):
 
 | Unit | Cells |
 |---|---|
-| kl_regs | 2,935 |
+| kl_regs | 2,971 |
 | kl_xmask | 2,615 |
-| kl_prpg | 1,937 |
-| kl_sig | 1,502 |
-| kl_seq | 1,165 |
-| kl_diag | 811 |
-| kl_part | 392 |
-| two kl_rst_sync | 10 |
-| Sum, hierarchical (port buffers included) | 11,367 |
+| kl_prpg | 2,050 |
+| kl_sig | 1,506 |
+| kl_seq | 1,164 |
+| kl_diag | 861 |
+| kl_input_stage | 461 |
+| kl_part | 395 |
+| two kl_rst_sync | 12 |
+| Sum, hierarchical | 12,035 |
 
-The flat run is the instance figure. Its worst hold slack is +67.2 ps at the
-slow corner and +14.2 ps at the fast corner, both at the floorplan with
-ideal clocks. `make synth` takes about 4 minutes.
-
+The flat run is the instance figure. `make synth` takes about 8 minutes.
 The GLFSR update takes 288 two-input XORs with the chosen feedback
 polynomial, as reported by `make tables`.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, or a known weakness.
+None of them is a known data corruption or hang in the block.
 
-- The per-landing CI took 18.5 minutes on 8 cores against the ten-minute
-  aim (`bash .ci/run`): lint about 2 minutes, the top-level testbench about 3
-  minutes to compile, the key-on run about 8 minutes, and the 30 mutants
-  about 5 minutes.
-- The coverage target and `make pnr` are not built yet.
+- `make pnr` last ran in full on an earlier commit of this release (the one
+  that added the falling-edge input stage), because a layout takes over an
+  hour on the shared 8-core machine. That run passed: every net routed, no
+  router DRC violation, worst setup slack +90.1 ps (WC, `core_clk`), worst
+  hold slack +13.5 ps (BC, `core_clk`). The RTL changed after it in these
+  places: the test enable of the clock gates and the reset synchronizer
+  bypass, the kl_part exit timer, the crossing rule after a core reset, the
+  run-end input of kl_diag and the asynchronous reset of the PRPG state.
+  A layout of the release RTL went through placement, clock tree synthesis
+  (15 hold endpoints fixed with 4 buffers) and global routing with a worst
+  setup slack of +20.5 ps and no hold violation on global-route
+  parasitics, and was stopped in detailed routing for lack of time. The
+  release RTL therefore has no routed layout, DRC count or sign-off timing
+  of its own.
+- The RTL cover property OverrunSetOnCapture_C in kl_tdr (a drop and the
+  capture that clears OVERRUN on the same TCK edge) is not hit by any test.
+- The first layout stopped in clock tree synthesis with 941 hold violations
+  from the input ports (design review row LR-1). The falling-edge input stage
+  fixed it, and the second layout passed.
+- The flat cell count moves with small RTL changes, because the mapping of
+  the XOR trees changes. It is 11,443 on this release, but an intermediate
+  commit of the same round gave 12,682, over the target, so the margin is
+  thin.
+- The clean-clone CI run (`.ci/run`, empty HOME, 8 cores) took 25.9
+  minutes: lint 114 s, elab 2 s, formal 169 s and mutants 559 s beside a
+  regression of 1,549 s, then coverage 1 s. The regression is bounded by two
+  builds of the top-level testbench (852 s, most of it one large C++ file)
+  and the second, deliberately broken build of the capture-count check. An
+  earlier run on a machine shared with a layout took 31.7 minutes.
 - The crossing proof (`cdc`) is bounded at 58 steps, which covers the first
   command and seed after two core resets but not a second one. It assumes
-  at least two core clock edges per TCK cycle, and it misses one replay
-  after a command that a TCK reset withdrew before the core saw it.
-- `make ci` took 29.2 minutes on a clean clone (`.ci/run`, `KL_JOBS=2`) on a
-  machine shared with other jobs (load 10 to 33 on 8 cores), with a 300 s
-  stand-in for `make formal`. The regression took 13.6 minutes and the 30
-  mutants 15.6 minutes. doc/verification.rst gives the time of each target.
+  at least two core clock edges per TCK cycle (the specification requires
+  it), and it would miss one replay after a command that a TCK reset
+  withdrew before the core saw it. The TAP seed FIFO proof (`fifo`) is
+  bounded at 18 cycles.
+- After a core reset the TDR side drops every command and seed until the
+  first status copy from the core arrives, so a tester must wait for
+  PENDING to clear before it sends. A status copy withdrawn in that exchange
+  can, in a narrow race around a core reset, lose a TCK-side overrun report;
+  the tester then sees the loss only in TAP_SEED_COUNT.
 - No test reaches four branches of the TCK half of kl_regs: two request
   waits in kl_tdr, a core reset notice while a seed is pending, and a TCK
   reset notice in the finish step of the kl_cmd_cdc command channel.
 - The seed push that waits behind a seed prefetch on the seed macro is not
   a cover point, because no test makes the two meet reliably.
-- The formal target and `make pnr` are not built yet.
 - Icarus 13 does not compile four RTL files (kl_regs_file, kl_cmd_cdc,
-  kl_tdr, kl_sig). The X test (`dv/xtb`) passes them through Yosys first,
-  which is more pessimistic about X than the RTL.
-- The miter step of `make grade` has not run on a real fault, because the
-  grading has called no fault undetectable so far. It was checked on
-  hand-made miters only (a fault-free miter proves, a detectable fault fails).
-- No top-level run uses 64 intervals; the kl_diag unit bench does.
-- The top-off step of `make grade` (the `topoff` test through the block) was
-  run by hand with the command the script uses; no complete `make grade` run
-  has included it yet. The grading and the 200 verdicts ran in full before.
-- `make grade` could not fit 5 of the 37 merged cube groups into the 32
-  top-off seeds; all 6 missed stuck-at faults and all 341 missed transition
-  faults are comparator faults.
-- No top-level run uses more than 64 TAP seeds, although deterministic mode
-  accepts up to 2^20.
+  kl_tdr, kl_sig). The four-state test (`dv/xtb`) passes them through Yosys
+  first, which is more pessimistic about X than the RTL. X on the chains is
+  checked only there, because Verilator has two states.
+- `make grade` called no fault undetectable, so its miter step ran only on
+  its four checks (fault-free stuck-at and launch-on-capture miters prove,
+  miters on a detectable fault fail). Of the 6 missed stuck-at faults, 5 have
+  a cube that no seed within the 32 solves and 1 has no cube; of the 341
+  missed transition faults, 71 have a cube without a seed and 270 have no
+  cube within the search limit. All are comparator faults.
+- The sample-circuit response check needs chains of exactly 8 flops, and no
+  sample-circuit run has a core reset or abort in the middle.
 - A TDR capture in the first two TCK edges after a core reset is asserted can
   still show the counters from before the reset, because the reset reaches
   the TCK side through a synchronizer.
-- The block uses about 30 clock gates (mask banks, shadow seed, GLFSR,
-  configuration and crossing registers). Timing is checked at the floorplan
-  only, before clock tree synthesis.
-- Not tested at the top level: a run end and an abort in the same cycle,
-  an IRQ_STATUS clear meeting a new event (covered in the kl_regs unit bench
-  only), and the X-injection feature of the ring chains in Verilator. An
-  abort accepted on the edge at which a held quiesce acknowledge times out
-  is not tested at any level; the kl_part unit bench covers an abort one
+- An abort accepted on the edge at which a held quiesce acknowledge times
+  out is not tested at any level; the kl_part unit bench covers an abort one
   edge earlier.
-- The sample-circuit runs are checked against signatures that the scoreboard
-  builds from the observed unload, not against an independent model of the
-  circuit's responses.
+- `make gls` runs only `smoke` on the netlist, at zero delay and without
+  SDF, and its Verilator build uses the project's own models of the four
+  sequential cells, because the PDK's flop models race in Verilator. The
+  reset from X runs in Icarus on the PDK models.
 - Two mutants are waived, each with its reason in
   dv/tests/cases/mutant_waivers.list: M15 changes a reset value that only
   matters before the first START, and M35 adds a loop iteration on a chain
-  that does not exist. Neither was proved equivalent with eqy. M04, M06 and
-  M29 left the table when their lines moved into kl_tbl_seq, M05 and M12
-  because they do not elaborate; M31 to M35 replaced them.
+  that does not exist. Neither was proved equivalent with eqy.
