@@ -53,9 +53,6 @@ if {$has_tck} {
 # Core ports
 # Inputs arrive and outputs are taken within 30 % of the cycle at most. The
 # minimum values give the external hold margin.
-# The test enable (test_en_i) is static, because the SoC changes it only while
-# it scans the block. It takes the core input delays, and its paths to the TCK
-# clock gates are left untimed by the clock groups.
 set core_in_max [expr {0.30 * $core_period}]
 set core_in_min [expr {0.05 * $core_period}]
 set core_out_max [expr {0.30 * $core_period}]
@@ -100,5 +97,20 @@ if {[info exists ::env(KL_PRE_PLACEMENT)] && $::env(KL_PRE_PLACEMENT)} {
   set async_pins [get_pins -quiet -hierarchical {*/RESETN */SETN}]
   if {[llength $async_pins]} {
     set_false_path -to $async_pins
+  }
+}
+
+# Test enable
+# test_en_i is static: the SoC holds it low in functional mode and high while
+# it scans the block, and never changes it at speed. Each mode is therefore
+# timed on its own by case analysis rather than with test_en_i as a 425 MHz
+# data input. Functional mode is the default, and KL_TIMING_MODE=scan selects
+# the scan mode.
+set test_en_port [get_ports -quiet test_en_i]
+if {[llength $test_en_port]} {
+  if {[info exists ::env(KL_TIMING_MODE)] && $::env(KL_TIMING_MODE) == "scan"} {
+    set_case_analysis 1 $test_en_port
+  } else {
+    set_case_analysis 0 $test_en_port
   }
 }

@@ -8,6 +8,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 CLOCKS = ("core_clk", "tck")
+MODES = ("functional", "scan")
 
 
 def log(msg):
@@ -25,11 +26,11 @@ def read_timing(path):
             # The summary ends where the path reports begin
             if words[0] in ("Startpoint:", "No"):
                 break
-            if words[0] == "slack" and len(words) == 5:
-                value = None if words[4] == "none" else float(words[4])
-                figures["slack"][(words[1], words[2], words[3])] = value
-            elif words[0] == "gate_enable_slack" and len(words) == 4:
-                figures["gate"][(words[1], words[2])] = float(words[3])
+            if words[0] == "slack" and len(words) == 6:
+                value = None if words[5] == "none" else float(words[5])
+                figures["slack"][(words[1], words[2], words[3], words[4])] = value
+            elif words[0] == "gate_enable_slack" and len(words) == 5:
+                figures["gate"][(words[1], words[2], words[3])] = float(words[4])
             elif words[0] in ("parasitics",) and len(words) == 2:
                 figures[words[0]] = words[1]
             elif words[0] in ("clock_gates", "instances", "unrouted_nets") and len(words) == 2:
@@ -76,11 +77,12 @@ def main():
     required = ["parasitics", "instances", "design_area", "utilization", "unrouted_nets",
                 "clock_gates"]
     absent = [name for name in required if name not in figures]
-    for corner in CORNERS:
-        for clock in CLOCKS:
-            for kind in ("setup", "hold"):
-                if (kind, corner, clock) not in figures["slack"]:
-                    absent.append(f"{kind} slack {corner} {clock}")
+    for mode in MODES:
+        for corner in CORNERS:
+            for clock in CLOCKS:
+                for kind in ("setup", "hold"):
+                    if (mode, kind, corner, clock) not in figures["slack"]:
+                        absent.append(f"{mode} {kind} slack {corner} {clock}")
     if absent:
         log("timing summary lacks: " + ", ".join(absent))
         return 1
@@ -91,22 +93,23 @@ def main():
     print(f"Standard-cell and macro area: {figures['design_area']:.0f} um^2")
     print(f"Utilization: {figures['utilization']:.1f} %")
     print(f"Parasitics: {figures['parasitics']}")
-    print(f"{'Check':<8} {'Corner':<7} {'Clock':<9} {'Worst slack (ps)':>17}")
+    print(f"{'Mode':<11} {'Check':<8} {'Corner':<7} {'Clock':<9} {'Worst slack (ps)':>17}")
     failed = []
-    for kind in ("setup", "hold"):
-        for corner in CORNERS:
-            for clock in CLOCKS:
-                value = figures["slack"][(kind, corner, clock)]
-                shown = "no path" if value is None else f"{value:.1f}"
-                print(f"{kind:<8} {corner:<7} {clock:<9} {shown:>17}")
-                if value is not None and value < 0:
-                    failed.append(f"{kind} {corner} {clock}")
+    for mode in MODES:
+        for kind in ("setup", "hold"):
+            for corner in CORNERS:
+                for clock in CLOCKS:
+                    value = figures["slack"][(mode, kind, corner, clock)]
+                    shown = "no path" if value is None else f"{value:.1f}"
+                    print(f"{mode:<11} {kind:<8} {corner:<7} {clock:<9} {shown:>17}")
+                    if value is not None and value < 0:
+                        failed.append(f"{mode} {kind} {corner} {clock}")
     print(f"Clock gates: {figures['clock_gates']}")
-    for (kind, corner), value in sorted(figures["gate"].items()):
+    for (mode, kind, corner), value in sorted(figures["gate"].items()):
         check = "setup" if kind == "max" else "hold"
-        print(f"Clock-gate enable {check} slack at {corner}: {value:.1f} ps")
+        print(f"Clock-gate enable {check} slack at {corner}, {mode} mode: {value:.1f} ps")
         if value < 0:
-            failed.append(f"clock-gate enable {check} {corner}")
+            failed.append(f"{mode} clock-gate enable {check} {corner}")
     if figures["clock_gates"] and not figures["gate"]:
         failed.append("no clock-gate enable path was timed")
     print(f"Router DRC violations: {drc}")
@@ -115,7 +118,7 @@ def main():
         failed.append("router DRC violations")
     if figures["unrouted_nets"]:
         failed.append("unrouted nets")
-    if figures["slack"][("setup", "WC", "core_clk")] is None:
+    if figures["slack"][("functional", "setup", "WC", "core_clk")] is None:
         failed.append("no core_clk setup path timed")
 
     if failed:

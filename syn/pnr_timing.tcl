@@ -31,41 +31,59 @@ proc worst_path_slack {args} {
   return $worst
 }
 
-# Write the worst slack per corner and clock
-foreach corner {WC BC} {
-  foreach clock {core_clk tck} {
-    foreach {kind delay} {setup max hold min} {
-      set worst [worst_path_slack -corner $corner -path_delay $delay -group_path_count 1 \
-        -to [get_clocks $clock]]
-      if {$worst == "none"} {
-        puts $out [format "slack %s %s %s none" $kind $corner $clock]
-      } else {
-        puts $out [format "slack %s %s %s %.1f" $kind $corner $clock $worst]
+# Time the functional mode (test_en_i low) and the scan mode (test_en_i high)
+set test_en_port [get_ports -quiet test_en_i]
+foreach {mode test_en} {functional 0 scan 1} {
+  if {[llength $test_en_port]} {
+    set_case_analysis $test_en $test_en_port
+  }
+
+  # Write the worst slack per corner and clock
+  foreach corner {WC BC} {
+    foreach clock {core_clk tck} {
+      foreach {kind delay} {setup max hold min} {
+        set worst "none"
+        if {[llength [get_clocks -quiet $clock]]} {
+          set worst [worst_path_slack -corner $corner -path_delay $delay \
+            -group_path_count 1 -to [get_clocks $clock]]
+        }
+        if {$worst == "none"} {
+          puts $out [format "slack %s %s %s %s none" $mode $kind $corner $clock]
+        } else {
+          puts $out [format "slack %s %s %s %s %.1f" $mode $kind $corner $clock $worst]
+        }
       }
     }
+  }
+
+  # Write the enable slack of every clock gate
+  array unset gate_worst_slack
+  set gate_pins [get_pins -quiet -hierarchical */ENA]
+  foreach pin $gate_pins {
+    foreach corner {WC BC} {
+      foreach kind {max min} {
+        set slack [worst_path_slack -corner $corner -path_delay $kind -to $pin]
+        if {$slack == "none"} {
+          continue
+        }
+        set key "$kind $corner"
+        if {![info exists gate_worst_slack($key)] || $slack < $gate_worst_slack($key)} {
+          set gate_worst_slack($key) $slack
+        }
+      }
+    }
+  }
+  puts $out [format "clock_gates %d" [llength $gate_pins]]
+  foreach key [lsort [array names gate_worst_slack]] {
+    lassign $key kind corner
+    puts $out [format "gate_enable_slack %s %s %s %.1f" $mode $kind $corner \
+      $gate_worst_slack($key)]
   }
 }
 
-# Write the enable slack of every clock gate
-set gate_pins [get_pins -quiet -hierarchical */ENA]
-foreach pin $gate_pins {
-  foreach corner {WC BC} {
-    foreach kind {max min} {
-      set slack [worst_path_slack -corner $corner -path_delay $kind -to $pin]
-      if {$slack == "none"} {
-        continue
-      }
-      set key "$kind $corner"
-      if {![info exists gate_worst_slack($key)] || $slack < $gate_worst_slack($key)} {
-        set gate_worst_slack($key) $slack
-      }
-    }
-  }
-}
-puts $out [format "clock_gates %d" [llength $gate_pins]]
-foreach key [lsort [array names gate_worst_slack]] {
-  lassign $key kind corner
-  puts $out [format "gate_enable_slack %s %s %.1f" $kind $corner $gate_worst_slack($key)]
+# Return to the functional mode for the path reports
+if {[llength $test_en_port]} {
+  set_case_analysis 0 $test_en_port
 }
 
 # Write the design size
