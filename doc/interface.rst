@@ -1183,3 +1183,5 @@ Where requests meet
        and set again if the drop reaches the core domain after it
    * - TAP drop and a Capture-DR on the same TCK edge
      - The capture shows OVERRUN = 1 and the flag stays set
+
+.. include:: mbist_interface.rst

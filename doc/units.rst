@@ -144,3 +144,5 @@ kl_regs holds ``seed_push`` with ``seed_push_data`` until kl_prpg answers
 with ``seed_push_ack`` for one cycle. ``seed_push_drop`` is valid with the
 acknowledge and tells that the FIFO was full. ``fifo_level`` counts the seeds
 held in the FIFO.
+
+.. include:: mbist_units.rst

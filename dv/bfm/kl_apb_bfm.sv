@@ -67,8 +67,20 @@ module kl_apb_bfm
     $display("ERROR: apb: %s (t=%0t)", message, $time);
   endfunction
 
+  // Address windows whose accesses may take up to table_wait_limit wait
+  // states, the LBIST tables unless a testbench sets its own
+  localparam int unsigned MaxSlowWindows = 8;
+  int unsigned slow_windows = 2;
+  addr_t slow_low[MaxSlowWindows] = '{WinGoldenBase, WinMaskBase, 0, 0, 0, 0, 0, 0};
+  addr_t slow_high[MaxSlowWindows] = '{12'h5FF, 12'hFFF, 0, 0, 0, 0, 0, 0};
+
   function automatic bit is_table(input addr_t addr);
-    return addr >= WinGoldenBase && addr < 12'h600 || addr >= WinMaskBase;
+    for (int i = 0; i < slow_windows && i < MaxSlowWindows; i++) begin
+      if (addr >= slow_low[i] && addr <= slow_high[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Request handed to the access process
