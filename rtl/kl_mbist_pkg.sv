@@ -103,60 +103,60 @@ package kl_mbist_pkg;
 
   // Program element, also the layout of a user program register
   typedef struct packed {
-    logic                           pause;
-    logic                           down;
-    logic [OpCountWidth-1:0]        count;  // operations, 1 to 8
-    kl_mbist_mop_t [MaxOps-1:0]     ops;    // ops[0] is applied first
+    logic                       pause;
+    logic                       down;
+    logic [OpCountWidth-1:0]    count;  // operations, 1 to 8
+    kl_mbist_mop_t [MaxOps-1:0] ops;    // ops[0] is applied first
   } kl_mbist_elem_t;
 
   localparam int unsigned ElemWidth = $bits(kl_mbist_elem_t);
 
   // Operation tag
   typedef struct packed {
-    kl_mbist_bg_e              bg;
-    logic [ElemIdxWidth-1:0]   element;
-    logic [OpIdxWidth-1:0]     op;
+    kl_mbist_bg_e            bg;
+    logic [ElemIdxWidth-1:0] element;
+    logic [OpIdxWidth-1:0]   op;
   } kl_mbist_tag_t;
 
   // Op bus, broadcast from kl_mbist_march to every collar
   // last marks the pass end and travels on a bus cycle of its own, with
   // valid low.
   typedef struct packed {
-    logic                    valid;
-    logic                    last;
-    logic [MemIdxWidth-1:0]  mem;
-    logic                    repaired;
-    logic                    write;
-    logic                    data;
-    logic [AddrWidth-1:0]    addr;
-    kl_mbist_tag_t           tag;
+    logic                   valid;
+    logic                   last;
+    logic [MemIdxWidth-1:0] mem;
+    logic                   repaired;
+    logic                   write;
+    logic                   data;
+    logic [AddrWidth-1:0]   addr;
+    kl_mbist_tag_t          tag;
   } kl_mbist_op_t;
 
   // Fail record, returned by the selected collar
   // valid marks a failing read and last the returning pass-end marker. col1
   // equals col0 when one column fails.
   typedef struct packed {
-    logic                    valid;
-    logic                    last;
-    logic [MemIdxWidth-1:0]  mem;
-    logic                    repaired;
-    logic [AddrWidth-1:0]    addr;
-    logic [1:0]              count;
-    logic [ColWidth-1:0]     col0;
-    logic [ColWidth-1:0]     col1;
-    kl_mbist_tag_t           tag;
+    logic                   valid;
+    logic                   last;
+    logic [MemIdxWidth-1:0] mem;
+    logic                   repaired;
+    logic [AddrWidth-1:0]   addr;
+    logic [1:0]             count;
+    logic [ColWidth-1:0]    col0;
+    logic [ColWidth-1:0]    col1;
+    kl_mbist_tag_t          tag;
   } kl_mbist_fail_t;
 
   // Repair register and solution
   // The column entries are always in force, in ascending order.
   typedef struct packed {
-    logic                  valid;
-    logic [AddrWidth-1:0]  addr;
+    logic                 valid;
+    logic [AddrWidth-1:0] addr;
   } kl_mbist_row_t;
 
   typedef struct packed {
-    kl_mbist_row_t [MaxSpareRows-1:0]              rows;
-    logic [MaxSpareIos-1:0][ColWidth-1:0]          cols;
+    kl_mbist_row_t [MaxSpareRows-1:0]     rows;
+    logic [MaxSpareIos-1:0][ColWidth-1:0] cols;
   } kl_mbist_repair_t;
 
   // Analysis verdict
@@ -169,27 +169,27 @@ package kl_mbist_pkg;
 
   // Memory status
   typedef enum logic [2:0] {
-    StatusNotTested      = 3'd0,
-    StatusPassed         = 3'd1,
-    StatusRepaired       = 3'd2,
-    StatusNotLoaded      = 3'd3,
-    StatusUnrepairable   = 3'd4,
-    StatusFailedRepair   = 3'd5,
-    StatusAborted        = 3'd6
+    StatusNotTested    = 3'd0,
+    StatusPassed       = 3'd1,
+    StatusRepaired     = 3'd2,
+    StatusNotLoaded    = 3'd3,
+    StatusUnrepairable = 3'd4,
+    StatusFailedRepair = 3'd5,
+    StatusAborted      = 3'd6
   } kl_mbist_status_e;
 
   // Run configuration
   typedef struct packed {
-    logic [MaxMems-1:0]         mem_select;
-    kl_mbist_prog_e             prog;
-    logic [NumBackgrounds-1:0]  bg_mask;
-    logic                       repair_en;
-    logic                       verify_en;
-    logic                       early_stop;
-    logic [ProgLenWidth-1:0]    prog_length;
-    logic [PauseWidth-1:0]      pause_cycles;
-    logic [TimeoutWidth-1:0]    timeout;
-    logic [FailCountWidth-1:0]  fail_index;
+    logic [MaxMems-1:0]        mem_select;
+    kl_mbist_prog_e            prog;
+    logic [NumBackgrounds-1:0] bg_mask;
+    logic                      repair_en;
+    logic                      verify_en;
+    logic                      early_stop;
+    logic [ProgLenWidth-1:0]   prog_length;
+    logic [PauseWidth-1:0]     pause_cycles;
+    logic [TimeoutWidth-1:0]   timeout;
+    logic [FailCountWidth-1:0] fail_index;
   } kl_mbist_cfg_t;
 
   // Key-on configuration, which is also the reset value of the registers
@@ -208,11 +208,11 @@ package kl_mbist_pkg;
 
   // Result of one memory
   typedef struct packed {
-    kl_mbist_status_e   status;
-    kl_mbist_verdict_e  verdict;
-    logic [1:0]         rows_used;
-    logic [1:0]         ios_used;
-    kl_mbist_repair_t   solution;
+    kl_mbist_status_e  status;
+    kl_mbist_verdict_e verdict;
+    logic [1:0]        rows_used;
+    logic [1:0]        ios_used;
+    kl_mbist_repair_t  solution;
   } kl_mbist_result_t;
 
   // Error flags
@@ -232,16 +232,14 @@ package kl_mbist_pkg;
   localparam kl_mbist_mop_t R0 = '{write: 1'b0, data: 1'b0};
   localparam kl_mbist_mop_t R1 = '{write: 1'b0, data: 1'b1};
 
-  function automatic kl_mbist_elem_t march_element(input logic down, input int unsigned count,
-                                                   input kl_mbist_mop_t op0,
-                                                   input kl_mbist_mop_t op1 = '0,
-                                                   input kl_mbist_mop_t op2 = '0,
-                                                   input kl_mbist_mop_t op3 = '0,
-                                                   input kl_mbist_mop_t op4 = '0);
+  function automatic kl_mbist_elem_t march_element(
+      input logic down, input logic [OpCountWidth-1:0] count, input kl_mbist_mop_t op0,
+      input kl_mbist_mop_t op1 = '0, input kl_mbist_mop_t op2 = '0, input kl_mbist_mop_t op3 = '0,
+      input kl_mbist_mop_t op4 = '0);
     kl_mbist_elem_t element;
     element = '0;
     element.down = down;
-    element.count = OpCountWidth'(count);
+    element.count = count;
     element.ops[0] = op0;
     element.ops[1] = op1;
     element.ops[2] = op2;
