@@ -763,15 +763,17 @@ The passes follow one another without a gap other than the fixed overheads:
    * - a pass of S slots starting at *t0*
      - slot 0 of the next pass, no repair load between
      - t0 + S + 6
-   * - a raw test of S slots starting at *t0*
-     - slot 0 of its verify test, after a repair load
+   * - a raw test of S slots starting at *t0*, followed by a repair load
+     - slot 0 of the next pass (its verify test, or with VERIFY off the next
+       memory's raw test)
      - t0 + S + 10
    * - the last pass of S slots starting at *t0*
      - F
-     - t0 + S + 4
+     - t0 + S + 4, or t0 + S + 8 when a repair load follows it
 
-The overhead of a pass is therefore 6 cycles, 10 before a verify test, and 4
-for the last pass, always at most 16. The run takes F - E = 2 + the sum over
+The overhead of a pass is therefore 6 cycles, 10 when a repair load follows
+it, and 4 (8 with a load) for the last pass, always at most 16. A repair
+register is always loaded before ``busy_o`` falls. The run takes F - E = 2 + the sum over
 its passes of (S + overhead) cycles. The end of the analysis of a raw test is
 the edge *t0 + S + 4*, at which the controller takes the verdict.
 

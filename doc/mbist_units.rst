@@ -195,7 +195,8 @@ cycle of ``analysis_valid``:
      - ``commit`` of a repair load
    * - V + 5
      - the repair register holds the new value; ``pass_start`` of the verify
-       test
+       test, or with VERIFY off of the next memory, or ``mem_req_o`` and
+       ``bist_sel`` fall
    * - A
      - an abort is taken; ``march_abort``
    * - A + 5

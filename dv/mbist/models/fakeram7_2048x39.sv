@@ -1,0 +1,25 @@
+// Behavioral model of fakeram7_2048x39 with fault injection
+
+module fakeram7_2048x39 (
+    output logic [38:0] rd_out,
+    input  logic [10:0] addr_in,
+    input  logic        we_in,
+    input  logic [38:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+
+  kl_mbist_fault_ram #(
+      .MemIndex(1),
+      .Words   (2048),
+      .Bits    (39)
+  ) u_ram (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
