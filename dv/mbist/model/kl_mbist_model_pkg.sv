@@ -866,6 +866,9 @@ package kl_mbist_model_pkg;
             state.repairs[mem] = current.repair_analysis.solution;
             current.repair = current.repair_analysis.solution;
             current.status = StatusRepaired;
+
+            // Wait for the load, which adds four cycles to the gap
+            gap = longint'(out.slots) + VerifyGap;
             if (cfg.verify_en) begin
               t0 += longint'(out.slots) + VerifyGap;
               pass.repaired = 1'b1;
@@ -890,6 +893,7 @@ package kl_mbist_model_pkg;
       result.mems[mem] = current;
     end
 
+    // F comes two cycles before the next slot 0 would
     result.release_edge = first ? -1 : t0 + gap - NextPassGap + ReleaseGap;
   endfunction
 
