@@ -825,7 +825,7 @@ taken at edge A between S and F:
 * the op stream stops: the engine issues no slot after edge A, so the last
   slot is at the macro at most in cycle A + 1;
 * ``mem_req_o`` and ``busy_o`` fall at F = A + 5, and the release follows;
-  an abort taken before R ends the run at A + 1 without raising
+  an abort taken at or before R ends the run at A + 1 without raising
   ``mem_req_o``;
 * the memory under test gets the status aborted, the memories after it stay
   not tested, and the memories before it keep their status;
@@ -900,7 +900,8 @@ Where requests meet
    * - a configuration or repair write whose setup phase ends at the edge a
        ``start_i`` run starts
      - taken without error; the key-on run does not use the registers, and a
-       repair write lands before the first pass
+       repair write lands before the first repair load, because the raw test
+       bypasses the repair
    * - a functional access while a repair write lands
      - uses the old or the new repair, see Repair
 

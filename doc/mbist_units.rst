@@ -53,7 +53,9 @@ Controller and registers
    * - ``busy``, ``mem``, ``step``
      - ctrl
      - regs
-     - Registered STATUS fields. ``busy`` rises at S and falls at G.
+     - STATUS fields. ``busy`` and ``mem`` are registered, and ``busy``
+       rises at S and falls at G. ``step`` is decoded from the state and
+       ``analysis_valid``.
    * - ``done_o``, ``pass_o``
      - ctrl
      - regs, ports
