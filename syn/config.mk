@@ -5,9 +5,17 @@ KL_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 KL_ROOT := $(abspath $(KL_SYN_DIR)/..)
 
 # Design
-# KL_TOP and KL_RTL_FILES can be overridden to run a subset of the units.
+# KL_TOP selects the block (kl_top or kl_mbist_top), and KL_RTL_FILES can be
+# overridden to run a subset of its units.
 KL_TOP ?= kl_top
-KL_RTL_FILES ?= $(filter rtl/%.sv,$(shell cat $(KL_ROOT)/rtl/kl_rtl.f))
+ifneq ($(filter kl_mbist%,$(KL_TOP)),)
+KL_RTL_LIST := rtl/kl_mbist_rtl.f
+KL_MACROS := fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256
+else
+KL_RTL_LIST := rtl/kl_rtl.f
+KL_MACROS := fakeram7_128x64 fakeram7_64x256
+endif
+KL_RTL_FILES ?= $(filter rtl/%.sv,$(shell cat $(KL_ROOT)/$(KL_RTL_LIST)))
 
 export DESIGN_NAME = $(KL_TOP)
 export DESIGN_NICKNAME = $(KL_TOP)
@@ -33,19 +41,25 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Table macros
-# The seed and golden tables use one 128 x 64 macro each, the mask table
-# one 64 x 256 macro.
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+# Macros
+# The LBIST block uses one 128 x 64 macro for each of the seed and golden
+# tables and one 64 x 256 macro for the mask table. The memory BIST reference
+# configuration tests a 256 x 34, a 2048 x 39 and a 64 x 256 macro.
+export ADDITIONAL_LEFS = $(foreach macro,$(KL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
+# The 2048 x 39 macro of the memory BIST is 166.6 um tall, more than the side
+# of a square core at 40 % utilization, so that block gets a fixed core.
+ifneq ($(filter kl_mbist%,$(KL_TOP)),)
+export DIE_AREA = 0 0 200 200
+export CORE_AREA = 2 2 198 198
+else
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export POST_FLOORPLAN_TCL = $(KL_SYN_DIR)/floorplan_timing.tcl
