@@ -282,8 +282,8 @@ the edge at which ``done_o`` rises (``STATUS.BUSY``).
      - IRQ_STATUS
      - RW1C
      - 0
-     - [0] DONE (set when ``done_o`` rises), [1] ERROR (set when any ERROR
-       bit is set)
+     - [0] DONE (set when ``done_o`` rises), [1] ERROR (set by every event
+       that sets an ERROR bit, even one already set)
    * - 0x014
      - ERROR
      - RW1C
@@ -791,8 +791,8 @@ The steps of each selected memory, in index order:
    over the D data bits through the repair. A fail record gives failed after
    repair, no fail gives repaired. With VERIFY off the status is repaired.
 
-``pass_o`` and STATUS.PASS are set at G when the run ended without abort or
-error and every selected memory is passed or repaired. IRQ_STATUS.DONE is set
+``pass_o`` and STATUS.PASS are set at G when the run ended without an abort
+or a handshake error and every selected memory is passed or repaired. IRQ_STATUS.DONE is set
 at G.
 
 System handshake

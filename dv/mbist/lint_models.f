@@ -1,0 +1,3 @@
+dv/models/fakeram7_256x34.sv
+dv/models/fakeram7_2048x39.sv
+dv/models/fakeram7_64x256.sv
