@@ -703,8 +703,8 @@ into the repair register. An ``rst_ni`` that cuts the staging also cuts the
 request, so the repair register holds either its old or its new value
 whenever ``rst_ni`` asserts. The repair register changes three edges after
 the commit request rises. A functional access in the cycle in which the
-repair register changes, or the read data of the access before it, may use
-either value.
+repair register changes may use either value. The read data of the access
+before it may also combine the old row match with the new steering.
 
 Functional port
 ---------------
@@ -771,8 +771,9 @@ The passes follow one another without a gap other than the fixed overheads:
      - F
      - t0 + S + 4, or t0 + S + 8 when a repair load follows it
 
-The overhead of a pass is therefore 6 cycles, 10 when a repair load follows
-it, and 4 (8 with a load) for the last pass, always at most 16. A repair
+When a repair load follows a raw test, the repair register takes its new
+value at edge t0 + S + 8. The overhead of a pass is therefore 6 cycles, 10
+when a repair load follows it, and 4 (8 with a load) for the last pass, always at most 16. A repair
 register is always loaded before ``busy_o`` falls. The run takes F - E = 2 + the sum over
 its passes of (S + overhead) cycles. The end of the analysis of a raw test is
 the edge *t0 + S + 4*, at which the controller takes the verdict.
@@ -828,7 +829,8 @@ taken at edge A between S and F:
   an abort taken at or before R ends the run at A + 1 without raising
   ``mem_req_o``;
 * the memory under test gets the status aborted, the memories after it stay
-  not tested, and the memories before it keep their status;
+  not tested, and the memories before it keep their status; an abort taken at
+  or before E leaves every memory not tested, because no pass has started;
 * an abort taken at or before the end of the analysis of a raw test discards
   the analysis (VERDICT none) and leaves the repair register unchanged; an
   abort taken after it, while the repair loads or during the verify test,
@@ -880,7 +882,8 @@ Where requests meet
 
    * - Requests in one cycle
      - Outcome
-   * - START (setup phase) and ``start_i`` seen rising at the same edge
+   * - a START whose setup phase ends at edge S and a ``start_i`` seen
+       rising at S - 1, which would start a run at the same edge
      - the START run starts with the register configuration; ``start_i`` is
        ignored and sets ERROR.START_BUSY
    * - CTRL write with START and ABORT while idle

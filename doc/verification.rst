@@ -1148,3 +1148,5 @@ without coverage. With coverage it took 263 s and 335 s in two regressions
 on the loaded machine. A second, plain build of the testbench would cost
 about 360 s of CPU time, more than coverage adds to the run, so the
 regression is built once.
+
+.. include:: mbist_verification.rst
