@@ -7,6 +7,8 @@ rtl/kl_ram_sp.sv
 rtl/kl_mbist_regs.sv
 rtl/kl_mbist_ctrl.sv
 rtl/kl_mbist_march.sv
+rtl/kl_mbist_bira_sub.sv
 rtl/kl_mbist_bira.sv
+rtl/kl_mbist_extract.sv
 rtl/kl_mbist_collar.sv
 rtl/kl_mbist_top.sv

@@ -32,6 +32,24 @@ module kl_ram_sp #(
         .wd_in  (wdata_i),
         .rd_out (rdata_o)
     );
+  end else if (Words == 256 && DataWidth == 34) begin : gen_256x34
+    fakeram7_256x34 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (write_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
+  end else if (Words == 2048 && DataWidth == 39) begin : gen_2048x39
+    fakeram7_2048x39 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (write_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
   end else begin : gen_unsupported
     $error("kl_ram_sp: no macro for this geometry");
   end
