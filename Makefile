@@ -8,8 +8,13 @@ RTL_F := rtl/kl_rtl.f
 MODELS_F := dv/models.f
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl --top-module kl_top rtl/kl_lint.vlt
+MBIST_RTL_F := rtl/kl_mbist_rtl.f
+MBIST_MODELS_F := dv/mbist/lint_models.f
+MBIST_MACROS := syn/fakeram7_shells.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
+MBIST_LINT := verilator --lint-only -Wall -Irtl --top-module kl_mbist_top rtl/kl_lint.vlt
 
-.PHONY: all ci lint test coverage elab formal synth pnr gls grade mutants mutants-ci tables format format-check clean
+.PHONY: all ci lint test coverage elab formal synth synth-lbist synth-mbist pnr pnr-lbist pnr-mbist \
+  gls grade mutants mutants-ci tables format format-check clean
 
 all: lint test elab
 
@@ -48,16 +53,28 @@ lint:
 	slang -Irtl --top kl_top -f $(RTL_F) -f $(MODELS_F)
 	@echo "lint: slang, ASAP7 build"
 	slang -Irtl --top kl_top -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
+	@echo "lint: verilator -Wall, memory BIST simulation build"
+	$(MBIST_LINT) -f $(MBIST_RTL_F) -f $(MBIST_MODELS_F)
+	@echo "lint: verilator -Wall, memory BIST ASAP7 build"
+	$(MBIST_LINT) -DKL_ASAP7 -f $(MBIST_RTL_F) syn/lint_cells.sv $(MBIST_MACROS)
+	@echo "lint: slang, memory BIST simulation build"
+	slang -Irtl --top kl_mbist_top -f $(MBIST_RTL_F) -f $(MBIST_MODELS_F)
+	@echo "lint: slang, memory BIST ASAP7 build"
+	slang -Irtl --top kl_mbist_top -DKL_ASAP7 -f $(MBIST_RTL_F) syn/lint_cells.sv $(MBIST_MACROS)
 	@echo "lint: passed"
 
 # Unit, model and top-level regression, leaving coverage data in build/coverage
 test:
 	python3 scripts/run_tests.py
 
-# Line, branch and cover point report over the data of the last full regression
+# Line, branch and cover point report of each block over the data of the last full regression
+# Both reports run even when the first one fails.
 coverage:
-	@[ -f $(BUILD)/coverage/runs.txt ] || $(MAKE) --no-print-directory test
-	python3 scripts/coverage_report.py
+	@[ -f $(BUILD)/coverage/runs.txt ] && [ -f $(BUILD)/coverage/runs_mbist.txt ] || $(MAKE) --no-print-directory test
+	@status=0; \
+	python3 scripts/coverage_report.py --block lbist || status=1; \
+	python3 scripts/coverage_report.py --block mbist || status=1; \
+	exit $$status
 
 # Structural checks on the elaborated design
 elab:
@@ -67,13 +84,23 @@ elab:
 formal:
 	python3 scripts/run_formal.py -j 4
 
-# ASAP7 synthesis with the stock OpenROAD flow
-synth:
-	bash syn/run_synth.sh
+# ASAP7 synthesis with the stock OpenROAD flow, each block on its own
+synth: synth-lbist synth-mbist
 
-# Layout of the whole block with the stock flow, outside CI
-pnr:
-	bash syn/run_pnr.sh
+synth-lbist:
+	bash syn/run_synth.sh kl_top
+
+synth-mbist:
+	bash syn/run_synth.sh kl_mbist_top
+
+# Layout of each whole block with the stock flow, outside CI
+pnr: pnr-lbist pnr-mbist
+
+pnr-lbist:
+	bash syn/run_pnr.sh kl_top
+
+pnr-mbist:
+	bash syn/run_pnr.sh kl_mbist_top
 
 # Smoke test and reset from X on the flat netlist, outside the ten-minute CI
 gls:

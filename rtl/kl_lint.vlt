@@ -7,3 +7,5 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // The reset pins also feed the test-mode bypass multiplexers of the reset
 // synchronizers, where they are data by design
 lint_off -rule SYNCASYNCNET -file "*kl_top.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*kl_mbist_top.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*kl_mbist_top.sv" -match "*por_ni*"

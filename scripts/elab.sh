@@ -4,15 +4,21 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
-out=build/elab
-mkdir -p "$out"
 macros="$FLOW_HOME/platforms/asap7/verilog"
-files=$(grep -v '^+incdir' rtl/kl_rtl.f | tr '\n' ' ')
+status=0
 
-# Read the design with the macros as black boxes
-cat > "$out/elab.ys" <<YS
-read_slang --keep-hierarchy -I rtl --top kl_top $files $macros/fakeram7_128x64.sv $macros/fakeram7_64x256.sv
-hierarchy -check -top kl_top
+# Read one block with its macros as black boxes and check its structure
+check_block() {
+  local top=$1 list=$2
+  shift 2
+  local out="build/elab/${top}"
+  local files
+  mkdir -p "$out"
+  files=$(grep -v '^+incdir' "$list" | tr '\n' ' ')
+
+  cat > "$out/elab.ys" <<YS
+read_slang --keep-hierarchy -I rtl --top $top $files $*
+hierarchy -check -top $top
 proc
 opt_clean
 tee -o $out/latches.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr %u %u %u
@@ -23,20 +29,32 @@ check -assert
 stat
 YS
 
-echo "elab: reading the design in Yosys"
-if ! yosys -q -l "$out/elab.log" -s "$out/elab.ys" > /dev/null; then
-  echo "elab: Yosys reported a problem, last lines of $out/elab.log:"
-  tail -30 "$out/elab.log"
-  exit 1
-fi
+  echo "elab: reading $top in Yosys"
+  if ! yosys -q -l "$out/elab.log" -s "$out/elab.ys" > /dev/null; then
+    echo "elab: Yosys reported a problem in $top, last lines of $out/elab.log:"
+    tail -30 "$out/elab.log"
+    return 1
+  fi
 
-# Allow only the latch of the behavioral clock gate
-unexpected=$(grep -v '^kl_clock_gate[/$]' "$out/latches.txt" | grep -c . || true)
-if [ "$unexpected" -ne 0 ]; then
-  echo "elab: unintended latches:"
-  grep -v '^kl_clock_gate[/$]' "$out/latches.txt"
-  exit 1
+  # Allow only the latch of the behavioral clock gate
+  local unexpected
+  unexpected=$(grep -v '^kl_clock_gate[/$]' "$out/latches.txt" | grep -c . || true)
+  if [ "$unexpected" -ne 0 ]; then
+    echo "elab: unintended latches in $top:"
+    grep -v '^kl_clock_gate[/$]' "$out/latches.txt"
+    return 1
+  fi
+  echo "elab: $top has latches only in kl_clock_gate ($(grep -c . "$out/latches.txt" || true) found)"
+  echo "elab: $top has no combinational loop, undriven or multiply driven net"
+}
+
+check_block kl_top rtl/kl_rtl.f "$macros/fakeram7_128x64.sv" "$macros/fakeram7_64x256.sv" || status=1
+check_block kl_mbist_top rtl/kl_mbist_rtl.f syn/fakeram7_shells.sv \
+  "$macros/fakeram7_64x256.sv" || status=1
+
+if [ "$status" -eq 0 ]; then
+  echo "elab: passed"
+else
+  echo "elab: FAILED"
 fi
-echo "elab: latches only in kl_clock_gate ($(grep -c . "$out/latches.txt" || true) found)"
-echo "elab: no combinational loop, undriven or multiply driven net"
-echo "elab: passed"
+exit "$status"

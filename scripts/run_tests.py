@@ -12,8 +12,11 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build")
 TB_OBJ = os.path.join(BUILD, "tb", "obj")
+MBIST_TB_OBJ = os.path.join(BUILD, "mbist_tb", "obj")
 COVERAGE = os.path.join(BUILD, "coverage")
 REGRESSION = os.path.join(ROOT, "dv", "tests", "cases", "regression.list")
+MBIST_REGRESSION = [os.path.join(ROOT, "dv", "tests", "cases", name)
+                    for name in ("mbist_regression.list", "mbist_repair.list")]
 KNOWN = os.path.join(ROOT, "dv", "tests", "cases", "known_failures.list")
 TEST_TIMEOUT = 1500
 
@@ -41,20 +44,40 @@ def verilator_build():
     ]
     if coverage_on():
         cmd += ["--coverage-line", "--coverage-user", "dv/tb/kl_coverage.vlt"]
-    log(f"building the top-level testbench{' with coverage' if coverage_on() else ''}")
+    return build("top-level testbench", cmd, TB_OBJ)
+
+
+def mbist_build():
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+        "-O2", "--x-assign", "unique", "--x-initial", "unique",
+        "-Irtl", "-Idv/mbist/tests", "-f", "rtl/kl_mbist_rtl.f", "-f", "dv/mbist/tb.f",
+        "--top-module", "kl_mbist_tb", "-Mdir", MBIST_TB_OBJ, "-j", str(jobs()),
+    ]
+    if coverage_on():
+        cmd += ["--coverage-line", "--coverage-user", "dv/mbist/tb/kl_mbist_coverage.vlt"]
+    return build("memory BIST testbench", cmd, MBIST_TB_OBJ)
+
+
+def build(label, cmd, obj):
+    log(f"building the {label}{' with coverage' if coverage_on() else ''}")
     start = time.time()
     # Verilator makes the object folder but not its parents
-    os.makedirs(TB_OBJ, exist_ok=True)
+    os.makedirs(obj, exist_ok=True)
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    with open(os.path.join(BUILD, "tb", "build.log"), "w", encoding="utf-8") as handle:
+    with open(os.path.join(os.path.dirname(obj), "build.log"), "w", encoding="utf-8") as handle:
         handle.write(result.stdout)
         handle.write(result.stderr)
     if result.returncode != 0:
-        log("testbench build failed, last lines:")
+        log(f"{label} build failed, last lines:")
         print("\n".join((result.stdout + result.stderr).splitlines()[-40:]))
         return False
-    log(f"testbench built in {time.time() - start:.0f} s")
+    log(f"{label} built in {time.time() - start:.0f} s")
     return True
+
+
+def is_mbist(name):
+    return name.startswith("mbist_") or name.startswith("unit_mbist_")
 
 
 def read_list(path):
@@ -83,7 +106,7 @@ def run_one(kind, name, cmd, log_path):
         code = -1
     with open(log_path, "w", encoding="utf-8") as handle:
         handle.write(output)
-    if kind == "top":
+    if kind in ("top", "mtop"):
         passed = code == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
     else:
         match = re.findall(r"^(?:\S+: )?(\d+) passed, (\d+) failed", output, re.M)
@@ -96,12 +119,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", nargs="*", help="run only these tests")
     parser.add_argument("--no-build", action="store_true")
-    parser.add_argument("--build-only", action="store_true", help="build the top-level testbench only")
+    parser.add_argument("--build-only", action="store_true", help="build the two top-level testbenches only")
     args = parser.parse_args()
 
     os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
     if args.build_only:
-        return 0 if verilator_build() else 1
+        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+            results = list(pool.map(lambda function: function(), (verilator_build, mbist_build)))
+        return 0 if all(results) else 1
 
     known = {entry[0] for entry in read_list(KNOWN)}
     work = []
@@ -129,12 +154,32 @@ def main():
             cmd.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, label + '.dat')}")
         work.append(("top", label, cmd))
 
+    # Memory BIST top-level tests, named with a prefix of their own
+    for entry in [e for path in MBIST_REGRESSION for e in read_list(path)]:
+        name = entry[0]
+        suffix = "".join(re.sub(r"[^A-Za-z0-9]+", "_", arg) for arg in entry[1:] if arg != "+long")
+        label = "mbist_" + name + suffix
+        cmd = [os.path.join(MBIST_TB_OBJ, "Vkl_mbist_tb"), f"+test={name}"] + entry[1:]
+        if coverage_on():
+            cmd.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, label + '.dat')}")
+        work.append(("mtop", label, cmd))
+
     if args.only:
         work = [item for item in work
-                if item[1] in args.only or (item[0] == "top" and item[2][1][len("+test="):] in args.only)]
-    built = True
-    if any(item[0] == "top" for item in work) and not args.no_build:
-        built = verilator_build()
+                if item[1] in args.only
+                or (item[0] in ("top", "mtop") and item[2][1][len("+test="):] in args.only)]
+
+    # Build the two testbenches side by side, because the LBIST build is
+    # bound by one large C++ file
+    built = {"top": True, "mtop": True}
+    if not args.no_build:
+        builders = {kind: function for kind, function in (("top", verilator_build),
+                                                          ("mtop", mbist_build))
+                    if any(item[0] == kind for item in work)}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+            futures = {kind: pool.submit(function) for kind, function in builders.items()}
+            for kind, future in futures.items():
+                built[kind] = future.result()
 
     # Drop the coverage data of the runs that follow and list the runs that leave some
     os.makedirs(COVERAGE, exist_ok=True)
@@ -144,20 +189,23 @@ def main():
             os.remove(os.path.join(COVERAGE, name))
     # The capture-count faults run a deliberately broken testbench, so their
     # runs leave no coverage data
+    # The model self-test of the memory BIST runs no RTL
     measured = [name for kind, name, _ in work
-                if (kind == "top" and coverage_on())
+                if (kind in ("top", "mtop") and coverage_on())
                 or (os.path.isdir(os.path.join(ROOT, "dv", "unit", name[len("unit_"):]))
-                    and name != "unit_bfm_faults")]
-    with open(os.path.join(COVERAGE, "runs.txt"), "w", encoding="utf-8") as handle:
-        handle.write(f"# {'partial' if args.only else 'full'} regression\n")
-        handle.writelines(f"{name}\n" for name in measured)
+                    and name not in ("unit_bfm_faults", "unit_mbist_model"))]
+    for file_name, block in (("runs.txt", False), ("runs_mbist.txt", True)):
+        with open(os.path.join(COVERAGE, file_name), "w", encoding="utf-8") as handle:
+            handle.write(f"# {'partial' if args.only else 'full'} regression\n")
+            handle.writelines(f"{name}\n" for name in measured if is_mbist(name) == block)
 
     results = []
-    if not built:
-        for kind, name, _ in work:
-            if kind == "top":
-                results.append((name, False, 0.0, [], "build failed"))
-        work = [item for item in work if item[0] != "top"]
+    for kind in ("top", "mtop"):
+        if not built[kind]:
+            for item_kind, name, _ in work:
+                if item_kind == kind:
+                    results.append((name, False, 0.0, [], "build failed"))
+            work = [item for item in work if item[0] != kind]
 
     # Drop signature streams of earlier runs
     stream_dir = os.path.join(BUILD, "tb")

@@ -77,9 +77,9 @@ if {$has_tck} {
 }
 
 # Resets
-# Both resets are asserted asynchronously and released through kl_rst_sync in
-# their own domain, so the paths from the reset ports are not timed.
-foreach name {rst_ni trst_ni} {
+# Every reset is asserted asynchronously and released through kl_rst_sync in
+# its own domain, so the paths from the reset ports are not timed.
+foreach name {rst_ni trst_ni por_ni} {
   set port [get_ports -quiet $name]
   if {[llength $port]} {
     set_false_path -from $port

@@ -5,7 +5,6 @@ import argparse
 import re
 import sys
 
-CELL_TARGET = 12000
 MACRO_PREFIX = "fakeram"
 KEYWORDS = {
     "module", "endmodule", "input", "output", "inout", "wire", "reg",
@@ -80,6 +79,7 @@ def main():
     parser.add_argument("--netlist", required=True, help="hierarchical netlist from Yosys")
     parser.add_argument("--timing", required=True, help="floorplan timing summary")
     parser.add_argument("--top", required=True, help="top module")
+    parser.add_argument("--target", type=int, help="cell target of the block, if it has one")
     parser.add_argument("--breakdown", action="store_true",
                         help="hierarchical run, for the split only; the flat run gives the total")
     args = parser.parse_args()
@@ -112,9 +112,11 @@ def main():
     print(f"{'Total':<20} {'':<16} {total:>8} {total_macros:>7}")
     if args.breakdown:
         print(f"Cells without macros, hierarchical: {total} (port buffers included)")
+    elif args.target:
+        verdict = "within" if total < args.target else "over"
+        print(f"Cells without macros: {total}, {verdict} the target of {args.target}")
     else:
-        verdict = "within" if total < CELL_TARGET else "over"
-        print(f"Cells without macros: {total}, {verdict} the target of {CELL_TARGET}")
+        print(f"Cells without macros: {total}")
 
     # Report the slack
     log(f"reading {args.timing}")

@@ -1,15 +1,17 @@
 #!/usr/bin/env bash
 # Layout of the whole block with the stock flow
 #
-# Usage: syn/run_pnr.sh [build folder]
+# Usage: syn/run_pnr.sh [top [build folder]]
 # Runs synthesis (flat), floorplan, placement, clock tree, routing and the
 # final reports of the stock OpenROAD flow on ASAP7, then prints the sign-off
-# figures with syn/pnr_report.py. The build folder defaults to build/pnr.
+# figures with syn/pnr_report.py. The top is kl_top (the LBIST block) or
+# kl_mbist_top (the memory BIST block), and the build folder defaults to
+# build/pnr/<top>.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
-build="${1:-${root}/build/pnr}"
-top=kl_top
+top="${1:-kl_top}"
+build="${2:-${root}/build/pnr/${top}}"
 
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 

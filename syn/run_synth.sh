@@ -2,7 +2,8 @@
 # Synthesis and floorplan timing on ASAP7
 #
 # Usage: syn/run_synth.sh [top [rtl files...]]
-# With no arguments the whole block (kl_top) is run from rtl/kl_rtl.f. A
+# With no arguments the LBIST block (kl_top) is run from rtl/kl_rtl.f, and
+# with kl_mbist_top alone the memory BIST block from rtl/kl_mbist_rtl.f. A
 # subset is given as its top module and its files relative to the repository.
 set -euo pipefail
 
@@ -60,9 +61,16 @@ for file in "${results}/1_2_yosys.v" "${reports}/kl_floorplan_timing.rpt"; do
   fi
 done
 echo "run_synth.sh: cells per unit, hierarchical"
+whole_block=0
 breakdown=()
-if [ "${top}" = "kl_top" ] && [ $# -eq 0 ]; then
+target=()
+if [ $# -eq 0 ] && { [ "${top}" = "kl_top" ] || [ "${top}" = "kl_mbist_top" ]; }; then
+  whole_block=1
   breakdown=(--breakdown)
+fi
+# Only the LBIST block has a cell target
+if [ "${top}" = "kl_top" ]; then
+  target=(--target 12000)
 fi
 python3 "${root}/syn/report.py" --top "${top}" "${breakdown[@]}" \
   --netlist "${results}/1_2_yosys.v" \
@@ -71,7 +79,7 @@ echo "run_synth.sh: logs in ${logs#"${root}"/}"
 
 # Synthesize the whole block flat for the instance total, because a
 # hierarchical run keeps port buffers and unused configuration fields
-if [ "${top}" = "kl_top" ] && [ $# -eq 0 ]; then
+if [ "${whole_block}" -eq 1 ]; then
   flat="${root}/build/syn/${top}_flat"
   rm -rf "${flat}"
   mkdir -p "${flat}"
@@ -92,7 +100,7 @@ if [ "${top}" = "kl_top" ] && [ $# -eq 0 ]; then
     fi
   done
   echo "run_synth.sh: whole block, flat"
-  python3 "${root}/syn/report.py" --top "${top}" \
+  python3 "${root}/syn/report.py" --top "${top}" "${target[@]}" \
     --netlist "${flat_results}/1_2_yosys.v" \
     --timing "${flat_reports}/kl_floorplan_timing.rpt"
   end=$(date +%s)

@@ -10,4 +10,5 @@ dv/mbist/model/kl_mbist_solver_pkg.sv
 dv/bfm/kl_apb_bfm.sv
 dv/bfm/kl_mbist_sys_bfm.sv
 dv/bfm/kl_mbist_func_bfm.sv
+dv/mbist/tb/kl_mbist_cover.sv
 dv/mbist/tb/kl_mbist_tb.sv
