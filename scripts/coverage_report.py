@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Coverage report of the regression: RTL lines and branches per unit, and the test plan's cover points."""
+"""Coverage report of one block's regression: RTL lines and branches per unit, and the test plan's cover points."""
 
 import argparse
 import collections
@@ -11,25 +11,54 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DATA = os.path.join(ROOT, "build", "coverage")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
-EXCLUSIONS = os.path.join(CASES, "coverage_exclusions.list")
-COVER_POINTS = os.path.join(CASES, "cover_points.list")
 KNOWN = os.path.join(CASES, "known_failures.list")
-COVER_FILE = "dv/tb/kl_cover.sv"
 GOAL = 90.0
 
-UNITS = {
-    "kl_regs": ["kl_regs", "kl_regs_apb", "kl_arbiter", "kl_regs_file", "kl_cmd_cdc", "kl_tdr"],
-    "kl_part": ["kl_part"],
-    "kl_seq": ["kl_seq"],
-    "kl_prpg": ["kl_prpg"],
-    "kl_xmask": ["kl_xmask"],
-    "kl_sig": ["kl_sig"],
-    "kl_diag": ["kl_diag"],
-    "kl_input_stage": ["kl_input_stage"],
-    "shared wrappers": ["kl_sync", "kl_rst_sync", "kl_clock_gate", "kl_ram_sp", "kl_tbl_seq"],
+# Runs, lists and units of each block; packages and the wiring top level may
+# hold no points, and they still count in the total
+BLOCKS = {
+    "lbist": {
+        "title": "LBIST block",
+        "runs": "runs.txt",
+        "exclusions": "coverage_exclusions.list",
+        "cover_points": "cover_points.list",
+        "cover_file": "dv/tb/kl_cover.sv",
+        "merged": "merged.dat",
+        "annotated": "annotated",
+        "uncovered": "uncovered.txt",
+        "units": {
+            "kl_regs": ["kl_regs", "kl_regs_apb", "kl_arbiter", "kl_regs_file", "kl_cmd_cdc", "kl_tdr"],
+            "kl_part": ["kl_part"],
+            "kl_seq": ["kl_seq"],
+            "kl_prpg": ["kl_prpg"],
+            "kl_xmask": ["kl_xmask"],
+            "kl_sig": ["kl_sig"],
+            "kl_diag": ["kl_diag"],
+            "kl_input_stage": ["kl_input_stage"],
+            "shared wrappers": ["kl_sync", "kl_rst_sync", "kl_clock_gate", "kl_ram_sp", "kl_tbl_seq"],
+        },
+        "optional": {"packages": ["kl_pkg", "kl_tables_pkg", "kl_regs_pkg"], "kl_top": ["kl_top"]},
+    },
+    "mbist": {
+        "title": "memory BIST block",
+        "runs": "runs_mbist.txt",
+        "exclusions": "mbist_coverage_exclusions.list",
+        "cover_points": "mbist_cover_points.list",
+        "cover_file": "dv/mbist/tb/kl_mbist_cover.sv",
+        "merged": "merged_mbist.dat",
+        "annotated": "annotated_mbist",
+        "uncovered": "uncovered_mbist.txt",
+        "units": {
+            "kl_mbist_regs": ["kl_mbist_regs"],
+            "kl_mbist_ctrl": ["kl_mbist_ctrl"],
+            "kl_mbist_march": ["kl_mbist_march"],
+            "kl_mbist_bira": ["kl_mbist_bira", "kl_mbist_bira_sub"],
+            "kl_mbist_collar": ["kl_mbist_collar", "kl_mbist_extract"],
+            "shared wrappers": ["kl_sync", "kl_rst_sync", "kl_clock_gate", "kl_ram_sp"],
+        },
+        "optional": {"packages": ["kl_mbist_pkg"], "kl_mbist_top": ["kl_mbist_top"]},
+    },
 }
-# Packages and the wiring top level may hold no points; they still count in the total
-OPTIONAL = {"packages": ["kl_pkg", "kl_tables_pkg", "kl_regs_pkg"], "kl_top": ["kl_top"]}
 
 
 def log(msg):
@@ -69,21 +98,21 @@ def parse_data(path):
     return points, errors
 
 
-def unit_of(module):
+def unit_of(block, module):
     # Verilator names a parameterized copy of a module <module>__<parameters>
     module = module.split("__", 1)[0]
-    for unit, modules in list(UNITS.items()) + list(OPTIONAL.items()):
+    for unit, modules in list(block["units"].items()) + list(block["optional"].items()):
         if module in modules:
             return unit
     return None
 
 
-def read_exclusions(failures):
+def read_exclusions(path, failures):
     rules = []
-    if not os.path.exists(EXCLUSIONS):
-        failures.append(f"{os.path.relpath(EXCLUSIONS, ROOT)} is missing")
+    if not os.path.exists(path):
+        failures.append(f"{os.path.relpath(path, ROOT)} is missing")
         return rules
-    for number, line in enumerate(read_lines(EXCLUSIONS), 1):
+    for number, line in enumerate(read_lines(path), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         parts = [part.strip() for part in line.split("|")]
@@ -97,15 +126,26 @@ def read_exclusions(failures):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="lbist",
+                        help="block to report on, lbist by default")
     parser.add_argument("--partial", action="store_true",
                         help="report on a partial regression, for development only")
+    parser.add_argument("--data", default=DATA,
+                        help="folder of the run list and the data files, build/coverage by default")
     args = parser.parse_args()
+    data = os.path.abspath(args.data)
+    shown = os.path.relpath(data, ROOT)
+    block = BLOCKS[args.block]
+    units = block["units"]
+    cover_file = block["cover_file"]
+    cover_points = os.path.join(CASES, block["cover_points"])
     failures = []
+    log(block["title"])
 
     # Data files of every run the regression listed
-    runs_path = os.path.join(DATA, "runs.txt")
+    runs_path = os.path.join(data, block["runs"])
     if not os.path.exists(runs_path):
-        log("no build/coverage/runs.txt, run make test first")
+        log(f"no {shown}/{block['runs']}, run make test first")
         return 1
     header = read_lines(runs_path)[0] if read_lines(runs_path) else ""
     if "full" not in header and not args.partial:
@@ -115,7 +155,7 @@ def main():
     runs = entries(runs_path)
     files = []
     for name in runs:
-        path = os.path.join(DATA, f"{name}.dat")
+        path = os.path.join(data, f"{name}.dat")
         if os.path.exists(path):
             files.append(path)
         elif name in known:
@@ -128,13 +168,13 @@ def main():
     log(f"merging {len(files)} data files")
 
     # Merge and annotate with verilator_coverage
-    merged = os.path.join(DATA, "merged.dat")
+    merged = os.path.join(data, block["merged"])
     result = subprocess.run(["verilator_coverage", "--write", merged] + files,
                             capture_output=True, text=True)
     if result.returncode != 0 or not os.path.exists(merged):
         log(f"verilator_coverage --write failed: {result.stderr.strip()}")
         return 1
-    annotated = os.path.join(DATA, "annotated")
+    annotated = os.path.join(data, block["annotated"])
     result = subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1",
                              merged], capture_output=True, text=True)
     if result.returncode != 0:
@@ -157,23 +197,35 @@ def main():
             key = (path, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
             code[key] += count
             modules[key] = fields.get("page", "").split("/", 1)[-1]
-        elif kind == "covergroup" and path == COVER_FILE:
+        elif kind == "covergroup" and path == cover_file:
             covers[fields["h"]] += count
         elif kind == "user" and path.startswith("rtl/"):
             rtl_covers[f"{fields.get('page', '').split('/', 1)[-1]}.{fields.get('o', '')}"] += count
 
     # Apply the exclusions by source text
-    rules = read_exclusions(failures)
+    # A rule may give the lines that follow too, joined by " / ", to single
+    # out one of several equal lines.
+    rules = read_exclusions(os.path.join(CASES, block["exclusions"]), failures)
     sources = {}
     excluded = set()
+
+    def source_matches(path, line, text):
+        lines = sources[path]
+        if line <= len(lines) and lines[line - 1].strip() == text:
+            return True
+        parts = text.split(" / ")
+        if len(parts) < 2 or line - 1 + len(parts) > len(lines):
+            return False
+        return all(lines[line - 1 + offset].strip() == part for offset, part in enumerate(parts))
+
     for key in code:
         path, line = key[0], key[1]
         if path not in sources:
             full = os.path.join(ROOT, path)
             sources[path] = read_lines(full) if os.path.exists(full) else []
-        text = sources[path][line - 1].strip() if line <= len(sources[path]) else ""
         for rule in rules:
-            if rule["file"] == path and rule["text"] == text and rule["kind"] in (key[3], "any"):
+            if rule["file"] == path and rule["kind"] in (key[3], "any") and \
+                    source_matches(path, line, rule["text"]):
                 rule["used"] += 1
                 excluded.add(key)
     for rule in rules:
@@ -184,7 +236,7 @@ def main():
     table = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
     unplaced = set()
     for key, count in code.items():
-        unit = unit_of(modules[key])
+        unit = unit_of(block, modules[key])
         if unit is None:
             unplaced.add(modules[key])
             unit = modules[key].split("__", 1)[0]
@@ -197,7 +249,7 @@ def main():
                 table[name][key[3]][0] += 1
     for module in sorted(unplaced):
         failures.append(f"module {module} belongs to no unit of the report")
-    for unit in UNITS:
+    for unit in units:
         if unit not in table:
             failures.append(f"no line or branch point of unit {unit}")
 
@@ -205,7 +257,7 @@ def main():
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
     print(f"{'Unit':18s} {'Lines':>17s} {'Branches':>17s} {'Excluded':>9s}")
-    for unit in list(UNITS) + [u for u in table if u not in UNITS and u != "rtl/ total"] + ["rtl/ total"]:
+    for unit in list(units) + [u for u in table if u not in units and u != "rtl/ total"] + ["rtl/ total"]:
         if unit not in table:
             continue
         row = table[unit]
@@ -218,11 +270,11 @@ def main():
             failures.append(f"rtl/ {kind} coverage {percent(total[kind]):.1f}% is under {GOAL:.0f}%")
 
     # Cover points of the test plan
-    if not os.path.exists(COVER_POINTS):
-        failures.append(f"{os.path.relpath(COVER_POINTS, ROOT)} is missing")
+    if not os.path.exists(cover_points):
+        failures.append(f"{os.path.relpath(cover_points, ROOT)} is missing")
         expected = []
     else:
-        expected = entries(COVER_POINTS)
+        expected = entries(cover_points)
     hit = 0
     for name in expected:
         if name not in covers:
@@ -232,19 +284,19 @@ def main():
         else:
             hit += 1
     for name in sorted(set(covers) - set(expected)):
-        failures.append(f"cover point {name} is not in {os.path.relpath(COVER_POINTS, ROOT)}")
+        failures.append(f"cover point {name} is not in {os.path.relpath(cover_points, ROOT)}")
     log(f"{hit} of {len(expected)} test plan cover points hit")
     missed = sorted(name for name, count in rtl_covers.items() if count == 0)
     log(f"{len(rtl_covers) - len(missed)} of {len(rtl_covers)} RTL cover properties hit"
         + (f", not hit: {', '.join(missed)}" if missed else ""))
 
     uncovered = sorted(key for key, count in code.items() if count == 0 and key not in excluded)
-    with open(os.path.join(DATA, "uncovered.txt"), "w", encoding="utf-8") as handle:
+    with open(os.path.join(data, block["uncovered"]), "w", encoding="utf-8") as handle:
         for path, line, column, kind, comment in uncovered:
             text = sources[path][line - 1].strip() if line <= len(sources[path]) else ""
             handle.write(f"{path}:{line}:{column} {kind} {comment}: {text}\n")
-    log(f"{len(uncovered)} points not hit, listed in build/coverage/uncovered.txt; "
-        "annotated sources in build/coverage/annotated")
+    log(f"{len(uncovered)} points not hit, listed in {shown}/{block['uncovered']}; "
+        f"annotated sources in {shown}/{block['annotated']}")
 
     for failure in failures:
         log(f"FAIL: {failure}")
