@@ -17,7 +17,21 @@ CI_UNITS = os.path.join(ROOT, "dv", "tests", "cases", "mutant_units.list")
 WAIVERS = os.path.join(ROOT, "dv", "tests", "cases", "mutant_waivers.list")
 MAX_WAIVED = 2
 WORK = os.path.join(ROOT, "build", "mutants")
-UNITS = ["kl_regs", "kl_part", "kl_seq", "kl_prpg", "kl_xmask", "kl_sig", "kl_diag"]
+# Each block draws its own 30 rows across its own units
+BLOCKS = {
+    "lbist": {
+        "units": ["kl_regs", "kl_part", "kl_seq", "kl_prpg", "kl_xmask", "kl_sig", "kl_diag"],
+        "top": "kl_top",
+        "files": ["-f", "rtl/kl_rtl.f", "-f", "dv/models.f"],
+    },
+    "mbist": {
+        "units": ["kl_mbist_regs", "kl_mbist_ctrl", "kl_mbist_march", "kl_mbist_bira",
+                  "kl_mbist_collar"],
+        "top": "kl_mbist_top",
+        "files": ["-f", "rtl/kl_mbist_rtl.f", "-f", "dv/mbist/lint_models.f"],
+    },
+}
+UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
 TOTAL = 30
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
@@ -47,11 +61,14 @@ def log(msg):
     print(f"mutants: {msg}", flush=True)
 
 
-def unit_files():
+def unit_files(units):
     files = []
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
-        if name.endswith(".sv") and any(name == u + ".sv" or name.startswith(u + "_") for u in UNITS):
-            files.append(os.path.join("rtl", name))
+        base = name[:-len(".sv")]
+        if name.endswith(".sv") and any(base == u or base.startswith(u + "_") for u in units):
+            # A file of a longer unit name belongs to that unit, not to its prefix
+            if unit_of(os.path.join("rtl", name)) in units:
+                files.append(os.path.join("rtl", name))
     return files
 
 
@@ -60,9 +77,13 @@ def unit_of(path):
     return max((u for u in UNITS if base == u or base.startswith(u + "_")), key=len)
 
 
-def candidates():
+def block_of(unit):
+    return next(name for name, block in BLOCKS.items() if unit in block["units"])
+
+
+def candidates(units):
     rows = []
-    for path in unit_files():
+    for path in unit_files(units):
         with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
             lines = handle.readlines()
         in_assert = False
@@ -100,19 +121,23 @@ def default_test(unit):
     return "unit_" + unit[len("kl_"):]
 
 
-def draw():
+def draw(block):
     existing = read_table()
     if existing:
         log(f"{TABLE} already holds {len(existing)} rows; later draws only add rows")
     have = {(r["file"], int(r["line"])) for r in existing}
-    need = TOTAL - len(existing)
+    units = BLOCKS[block]["units"]
+    need = TOTAL - sum(1 for r in existing if r["unit"] in units)
     if need <= 0:
-        log("table complete, nothing drawn")
+        log(f"{block}: table complete, nothing drawn")
         return 0
-    pool = [c for c in candidates() if (c[0], c[1]) not in have]
+    pool = [c for c in candidates(units) if (c[0], c[1]) not in have]
     control = [c for c in pool if c[2] == "control"]
     data = [c for c in pool if c[2] == "data"]
-    picks = shuf_pick(control, (need + 1) // 2, "control") + shuf_pick(data, need // 2, "data")
+    # The LBIST rows were drawn with the tags alone, so they keep them
+    tag = "" if block == "lbist" else f"{block}-"
+    picks = (shuf_pick(control, (need + 1) // 2, tag + "control")
+             + shuf_pick(data, need // 2, tag + "data"))
     rows = list(existing)
     first_id = max((int(r["id"][1:]) for r in existing), default=0) + 1
     for index, (path, number, kind) in enumerate(sorted(picks), start=first_id):
@@ -134,7 +159,7 @@ def draw():
     return 0
 
 
-def read_waivers():
+def read_waivers(rows):
     waivers = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS, encoding="utf-8") as handle:
@@ -143,8 +168,11 @@ def read_waivers():
                 if line and not line.startswith("#"):
                     mutant, _, reason = line.partition(" ")
                     waivers[mutant] = reason.strip()
-    if len(waivers) > MAX_WAIVED:
-        sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVED} are allowed")
+    unit_of_row = {r["id"]: r["unit"] for r in rows}
+    for block in BLOCKS:
+        count = sum(1 for m in waivers if m in unit_of_row and block_of(unit_of_row[m]) == block)
+        if count > MAX_WAIVED:
+            sys.exit(f"mutants: {count} waivers in {block}, at most {MAX_WAIVED} are allowed")
     return waivers
 
 
@@ -190,8 +218,9 @@ def run_row(row):
         return row["id"], "line gone", 0.0
     start = time.time()
 
-    # Elaborate the whole mutated design as the lint build does
-    slang = subprocess.run(["slang", "-Irtl", "--top", "kl_top", "-f", "rtl/kl_rtl.f", "-f", "dv/models.f"],
+    # Elaborate the whole mutated block as the lint build does
+    block = BLOCKS[block_of(row["unit"])]
+    slang = subprocess.run(["slang", "-Irtl", "--top", block["top"]] + block["files"],
                            cwd=tree, capture_output=True, text=True)
     if slang.returncode != 0:
         with open(os.path.join(WORK, f"{row['id']}.log"), "w", encoding="utf-8") as handle:
@@ -205,10 +234,11 @@ def run_row(row):
     with open(os.path.join(WORK, f"{row['id']}.log"), "w", encoding="utf-8") as handle:
         handle.write(output)
     # Read the test's own log too, because a bench that fails to build is no kill
-    test_log = os.path.join(tree, "build", "logs", f"{row['test']}.log")
-    if os.path.exists(test_log):
-        with open(test_log, encoding="utf-8", errors="replace") as handle:
-            output += handle.read()
+    for label in (row["test"], "mbist_" + row["test"]):
+        test_log = os.path.join(tree, "build", "logs", f"{label}.log")
+        if os.path.exists(test_log):
+            with open(test_log, encoding="utf-8", errors="replace") as handle:
+                output += handle.read()
     if re.search(r"build failed|Exiting due to \d+ error|error\(s\) during elaboration", output):
         return row["id"], "does not build", time.time() - start
     if "wall-clock limit" in output:
@@ -220,11 +250,13 @@ def run_row(row):
     return row["id"], "killed" if killed else "survived", time.time() - start
 
 
-def run(ci_only):
+def run(ci_only, block=None):
     rows = read_table()
     if not rows:
         log("no mutant table, so the mutant run fails")
         return 1
+    if block:
+        rows = [r for r in rows if block_of(r["unit"]) == block]
     if ci_only:
         enabled = set()
         if os.path.exists(CI_UNITS):
@@ -241,7 +273,7 @@ def run(ci_only):
         for mutant, outcome, seconds in pool.map(run_row, rows):
             log(f"{mutant}: {outcome} ({seconds:.0f} s)")
             results.append((mutant, outcome))
-    waived = read_waivers()
+    waived = read_waivers(read_table())
     for mutant, outcome in results:
         if outcome == "survived" and mutant in waived:
             log(f"{mutant}: survivor waived, {waived[mutant]}")
@@ -261,10 +293,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("action", choices=["draw", "run"])
     parser.add_argument("--ci", action="store_true", help="only the units listed for CI")
+    parser.add_argument("--block", choices=sorted(BLOCKS),
+                        help="block whose rows a draw adds (lbist by default), or whose rows a run takes")
     args = parser.parse_args()
     if args.action == "draw":
-        return draw()
-    return run(args.ci)
+        return draw(args.block or "lbist")
+    return run(args.ci, args.block)
 
 
 if __name__ == "__main__":
