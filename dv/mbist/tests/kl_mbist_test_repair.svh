@@ -241,6 +241,7 @@ class repair_tests extends mbist_steps;
   `include "kl_mbist_test_repair_faults.svh"
   `include "kl_mbist_test_repair_random.svh"
   `include "kl_mbist_test_repair_resets.svh"
+  `include "kl_mbist_test_extra.svh"
 
   static task run_repair_test(input string name, output bit found);
     found = 1'b1;
@@ -267,7 +268,7 @@ class repair_tests extends mbist_steps;
       "repair_reset_commit": test_repair_reset_commit();
       "repair_abort_verify": test_repair_abort_verify();
       "repair_abort_analysis": test_repair_abort_analysis();
-      default: found = 1'b0;
+      default: run_extra_test(name, found);
     endcase
   endtask
 
