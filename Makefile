@@ -14,7 +14,7 @@ MBIST_MACROS := syn/fakeram7_shells.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
 MBIST_LINT := verilator --lint-only -Wall -Irtl --top-module kl_mbist_top rtl/kl_lint.vlt
 
 .PHONY: all ci lint test coverage elab formal synth synth-lbist synth-mbist pnr pnr-lbist pnr-mbist \
-  gls grade mutants mutants-ci tables format format-check clean
+  gls gls-mbist grade mutants mutants-ci tables format format-check clean
 
 all: lint test elab
 
@@ -102,9 +102,16 @@ pnr-lbist:
 pnr-mbist:
 	bash syn/run_pnr.sh kl_mbist_top
 
-# Smoke test and reset from X on the flat netlist, outside the ten-minute CI
+# Top-level test and reset from X on the flat netlist of each block, outside the ten-minute CI
+# Both blocks run even when the first one fails.
 gls:
-	bash dv/gls/run.sh
+	@status=0; \
+	bash dv/gls/run.sh || status=1; \
+	bash dv/gls/run_mbist.sh || status=1; \
+	exit $$status
+
+gls-mbist:
+	bash dv/gls/run_mbist.sh
 
 # Fault grading of the sample circuit, outside the ten-minute CI
 grade:
