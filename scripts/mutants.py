@@ -241,6 +241,8 @@ def run_row(row):
                 output += handle.read()
     if re.search(r"build failed|Exiting due to \d+ error|error\(s\) during elaboration", output):
         return row["id"], "does not build", time.time() - start
+    if "run_tests: no test ran" in output:
+        return row["id"], "no test ran", time.time() - start
     if "wall-clock limit" in output:
         return row["id"], "timed out (not a kill)", time.time() - start
     match = re.findall(r"^(\d+) passed, (\d+) failed", output, re.M)
