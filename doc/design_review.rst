@@ -238,3 +238,101 @@ covers the finding today.
        reset before the core sees it no longer hides the next one. The RTL is
        unchanged.
      - ``make formal`` (``cdc``, ``CmdNoReplay_A``, depth 58)
+
+Memory BIST
+-----------
+
+The memory BIST plan had the same review before its RTL was written. Its
+findings are the MR rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MR-1
+     - Memory 0 is repaired with a spare row for word 17. The functional
+       user writes all ones to word 17, then ``rst_ni`` alone pulses. With
+       the row match and the spare rows reset by ``rst_ni``, a read during
+       the reset returns the faulty macro word and a read after it zero, and
+       the functional port takes accesses while the logic behind it is in
+       reset.
+     - high
+     - The functional side of the collar (repair register, row match, read
+       select, ``busy_o``) is reset by ``por_ni`` alone, the spare rows have
+       no reset, and ``rst_ni`` only resets the BIST side and returns the
+       macro to the functional port.
+     - top tests ``repair_reset_traffic`` (functional writes and reads of a
+       repaired word before, during and after an ``rst_ni`` pulse) and
+       ``reset_rst_run``; unit bench ``unit_mbist_collar``
+   * - MR-2
+     - With repair disabled, a memory with one stuck cell is repairable,
+       steps 3 and 4 are skipped, no status is true and the solution is
+       lost.
+     - medium
+     - A status "repairable, not loaded", which fails ``pass_o``, and SOL
+       registers that keep every memory's solution whatever the repair
+       setting.
+     - top test ``repair_disabled``
+   * - MR-3
+     - After a passing run with a repair, ``por_ni`` alone clears the repair
+       while the status and ``pass_o`` still claim it. An APB write during
+       ``por_ni`` completes and is lost. A ``por_ni`` pulse during the verify
+       test reports a good repair as failed.
+     - medium
+     - ``por_ni`` also resets the controller and the BIST side, clearing the
+       results, ``done_o`` and ``pass_o``, and holding ``pready_o`` low. Only
+       ``rst_ni`` alone keeps the repair.
+     - top tests ``repair_por``, ``reset_por_run`` and
+       ``reset_first_access``
+   * - MR-4
+     - The controller loads a new solution over a restored repair and
+       ``rst_ni`` asserts just before the load edge. The enable and the
+       solution bus change inside the setup window of the repair flops, which
+       can take a mix of old and new bits that outlives the reset.
+     - medium
+     - The solution or APB write is staged on the functional side, and a
+       one-cycle commit request from the BIST side passes a synchronizer
+       there, so the repair register loads whole or not at all.
+     - top test ``repair_reset_commit`` (``rst_ni`` in each cycle around a
+       commit); unit bench ``unit_mbist_collar``
+   * - MR-5
+     - A recount of collar 2 (254 spare-row flops, steering, the 256-column
+       compare and extraction) gives about 3,500 cells, not 2,500.
+     - low
+     - The budget is about 10,000 cells. Spare rows load through clock gates
+       and read and write steering share one shift decode.
+     - ``make synth-mbist`` (cells per unit)
+   * - MR-6
+     - If ``busy_o`` rose with ``mem_req_o``, the system's last writes while
+       it quiesces were dropped. If it fell only after ``mem_ack_i`` fell, a
+       system that waits for ``busy_o`` before dropping its acknowledge
+       deadlocked until the timeout.
+     - low
+     - ``busy_o`` rises at the edge at which ``mem_ack_i`` is first seen high
+       and falls with ``mem_req_o``.
+     - top tests ``busy_edges`` (accesses between the request and the
+       acknowledge are taken, the access in the cycle ``busy_o`` rises is
+       refused and the one in the cycle it falls is taken) and
+       ``ack_wait_busy``
+   * - MR-7
+     - An abort during the verify test, after the repair register was
+       replaced, cannot leave the register unchanged without a saved copy.
+     - low
+     - An abort during the verify test keeps the new repair, and the status
+       reads aborted.
+     - top test ``repair_abort_verify``
+   * - MR-8
+     - From raw test to verify about eight cycles and from verify to verdict
+       about six, before FSM steps, against a bound of 16 for a whole memory.
+     - low
+     - The bound of 16 cycles applies to each pass, and the specification
+       gives the exact overheads (6, 10 with a repair load, 4 or 8 for the
+       last pass).
+     - top tests ``builtin_mats_plus``, ``builtin_march_cm``,
+       ``builtin_march_ss`` and ``builtin_retention`` (every pass of every
+       memory measured against the formula, with and without verify)

@@ -565,6 +565,8 @@ class mbist_steps;
     longint unsigned last_t0 = 0;
     longint unsigned slots = 0;
     longint unsigned f_edge;
+    longint unsigned total_slots = 0;
+    int unsigned passes = 0;
     bit any = 1'b0;
     if (run_done_before) begin
       check(done_fall_edge == run_start_edge, $sformatf(
@@ -590,6 +592,8 @@ class mbist_steps;
       check(busy_rise_edge[m] == e_edge, $sformatf(
             "memory %0d: busy_o rose at edge %0d, expected E = %0d", m, busy_rise_edge[m], e_edge));
       note($sformatf("memory %0d: slot 0 at E + %0d, %0d slots", m, t0 - e_edge, slots));
+      total_slots += slots;
+      passes++;
       last_t0 = t0;
       any = 1'b1;
     end
@@ -611,6 +615,8 @@ class mbist_steps;
     check(done_rise_edge == f_edge + fall_latency, $sformatf(
           "done_o rose at edge %0d, expected G = %0d", done_rise_edge, f_edge + fall_latency));
     note($sformatf("run E %0d, F %0d, G %0d", e_edge, f_edge, done_rise_edge));
+    $display("MEASURE clean run of %0d passes: F - E = %0d cycles, %0d slots, %0d cycles of overhead",
+             passes, f_edge - e_edge, total_slots, f_edge - e_edge - total_slots);
     return f_edge;
   endfunction
 
