@@ -334,5 +334,8 @@ findings are the MR rows.
        gives the exact overheads (6, 10 with a repair load, 4 or 8 for the
        last pass).
      - top tests ``builtin_mats_plus``, ``builtin_march_cm``,
-       ``builtin_march_ss`` and ``builtin_retention`` (every pass of every
-       memory measured against the formula, with and without verify)
+       ``builtin_march_ss`` and ``builtin_retention`` (every access of every
+       clean pass at the cycle the formula gives), ``repair_no_verify`` (a
+       load without verify, 8 and 10 cycles), and the repair tests, which
+       compare the fall of ``mem_req_o`` after runs with a verify test with
+       the model

@@ -1,15 +1,23 @@
 # Konya-LBIST
 
-Konya-LBIST is an at-speed logic BIST and seed-compression controller for one
-core partition of up to 400 scan chains of 512 flops. It loads the chains
-from a 64-bit reseedable PRPG through a phase shifter, masks unknown values
-per chain, compacts the unload into a 64-bit GLFSR signature over GF(2^16)
-for each interval, and compares every interval with a golden value. Software
-reaches it through APB4, a tester through two IEEE 1149.1 test data
-registers. The RTL is SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz
-(TCK).
+Konya-LBIST is the design-for-test IP of an automotive SoC with eight core
+partitions. It holds two blocks, each usable on its own, written in
+SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz (TCK):
 
-This is release 1.0 (ID register 0x4B4C0100).
+- The LBIST block (`kl_top`), release 1.0 (ID register 0x4B4C0100): an
+  at-speed logic BIST and seed-compression controller for one core partition
+  of up to 400 scan chains of 512 flops.
+- The memory BIST block (`kl_mbist`), version 0.1 in work (ID register
+  0x4B4D0001): a March-based memory BIST controller with built-in redundancy
+  analysis and repair for ASAP7 SRAM macros.
+
+## LBIST block
+
+The LBIST block loads the chains from a 64-bit reseedable PRPG through a
+phase shifter, masks unknown values per chain, compacts the unload into a
+64-bit GLFSR signature over GF(2^16) for each interval, and compares every
+interval with a golden value. Software reaches it through APB4, a tester
+through two IEEE 1149.1 test data registers.
 
 ```
             APB4 (clk_i)                 TAP TDRs (tck_i)
@@ -34,7 +42,7 @@ This is release 1.0 (ID register 0x4B4C0100).
    Every synchronous core input passes kl_input_stage (falling edge) first.
 ```
 
-## Features
+### Features
 
 - 400 scan chains of 1 to 512 flops, up to 2^20 patterns a run, both set at
   run time.
@@ -69,6 +77,65 @@ This is release 1.0 (ID register 0x4B4C0100).
   which gives the ports half a cycle of hold margin against the clock
   insertion delay.
 
+## Memory BIST block
+
+The memory BIST block tests one-port SRAM macros with March programs at the
+core clock, one memory after another. A collar beside each macro runs the
+operations, compares every read and returns fail records. Six parallel
+sub-analyzers find a repair with spare rows and spare IOs while the raw test
+runs, the repair is loaded into the collar, and a verify test runs through
+it. The repair outlives a controller reset, because the functional users of
+the memories keep running on the repaired memories. The reference
+configuration `kl_mbist_top` tests a 256 x 32 memory (2 spare rows, 2 spare
+IOs), a 2048 x 39 memory (2 spare rows) and a 64 x 254 memory (1 spare row, 2
+spare IOs).
+
+```
+      APB4 (clk_i)      start_i, done_o, pass_o     mem_req_o / mem_ack_i
+           |                     |                          |
+   +---------------+     +---------------+                  |
+   | kl_mbist_regs |<--->| kl_mbist_ctrl |------------------+
+   +---------------+     +---------------+
+           ^               |           ^
+   repair  |               v           | verdict, solution
+   windows |   +----------------+  +---------------+
+           |   | kl_mbist_march |  | kl_mbist_bira |
+           |   +----------------+  +---------------+
+           |          | op bus            ^ fail records
+           |          v (broadcast)       |
+   +-------+----------------------------------+------+
+   | kl_mbist_collar x 3 (one beside each macro)     |
+   |  op stage, BIST/functional multiplexer, macro,  |
+   |  compare and extraction, staged repair register,|
+   |  spare rows, shift steering                     |
+   +-------------------------------------------------+
+           ^ functional port per memory (ce, we, addr, wdata, rdata, busy)
+```
+
+### Features
+
+- Built-in MATS+, March C-, March SS and a retention program, and a user
+  program of up to 16 elements of 1 to 8 operations or a pause, up or down.
+- Solid, checkerboard, row-stripe and column-stripe backgrounds under a
+  mask; one operation per cycle with no idle cycle other than pauses, and a
+  fixed overhead of 4 to 10 cycles per pass.
+- Fail records with the address, the count of failing columns (saturated at
+  three), the first two failing columns and the tag of the read; a fail count
+  and the capture of the Nth record of a run.
+- Redundancy analysis by six sub-analyzers (RRCC to CCRR) on one record per
+  cycle, complete for up to two spare rows and two spare IOs, with the
+  fewest-spares choice and an optional early stop.
+- Repair registers loaded whole or not at all through a staged commit, kept
+  across a controller reset, cleared by the power-on reset, and readable and
+  writable over APB for fuse restore.
+- Spare rows in flops behind clock gates and shift redundancy for spare IOs
+  on the functional and verify paths, with no added cycle of latency.
+- A four-phase system handshake with timeouts, a key-on run from `start_i`
+  with the register reset values, aborts from APB and from the handshake, an
+  interrupt, and `done_o` and `pass_o`.
+- Every synchronous input, the functional ports included, is registered on
+  the falling edge of `clk_i`, as in the LBIST block.
+
 ## Using it
 
 The specification is [doc/interface.rst](doc/interface.rst): ports, register
@@ -81,10 +148,21 @@ requests that meet. The signals between the units are in
 [doc/design_review.rst](doc/design_review.rst). Software includes
 [sw/kl_regs.h](sw/kl_regs.h).
 
+The memory BIST block is specified in
+[doc/mbist_interface.rst](doc/mbist_interface.rst), which the interface
+specification includes: ports, registers, programs and backgrounds, the op
+bus and fail records, the analysis and the choice of a solution, the steering
+map, the pass timing, the errors and every meeting case. Its unit interfaces
+are in [doc/mbist_units.rst](doc/mbist_units.rst) and its verification in
+[doc/mbist_verification.rst](doc/mbist_verification.rst). Software includes
+[sw/kl_mbist_regs.h](sw/kl_mbist_regs.h). An integrator instantiates the
+controller units once and a `kl_mbist_collar` beside each macro, as
+`kl_mbist_top` does.
+
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL, one module per file, with the file list rtl/kl_rtl.f |
-| dv/ | Reference model, testbench, BFMs, sample circuit, unit benches, tests, fault grading, gate-level runs, concurrent copies of the proofs |
+| rtl/ | RTL, one module per file, with the file lists rtl/kl_rtl.f (LBIST) and rtl/kl_mbist_rtl.f (memory BIST) |
+| dv/ | Reference models, testbenches, BFMs, sample circuit, unit benches, tests, fault grading, gate-level runs, concurrent copies of the proofs; the memory BIST testbench, model, solver and faulty macro models under dv/mbist/ |
 | formal/ | SymbiYosys proofs and their harnesses |
 | doc/ | Specification and user documentation |
 | syn/ | OpenROAD flow configuration, constraints and report scripts for ASAP7 |
@@ -113,15 +191,15 @@ fails.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the simulation build and the ASAP7 build |
-| `make test` | Unit benches, model self-test, four-state X test, top-level regression, galois signature check, with coverage data |
-| `make coverage` | Line and branch coverage per unit and the test plan's cover points, from the data of `make test` |
-| `make elab` | Yosys reads the design; no latch outside the clock gate, no loop, undriven or multiply driven net |
-| `make formal` | Six SymbiYosys proofs at small sizes, one result line each |
-| `make mutants-ci` | The 30 one-line RTL mutants of dv/mutants.tsv, each against its test |
-| `make synth` | ASAP7 synthesis and floorplan timing with the stock flow; cells per unit and worst slack (outside CI) |
-| `make pnr` | The whole block through the stock flow to a routed layout, with sign-off timing at both corners (outside CI) |
-| `make gls` | `smoke` on the synthesized netlist, and a reset from X in Icarus (outside CI) |
+| `make lint` | Verilator -Wall and slang on the simulation build and the ASAP7 build of each block |
+| `make test` | Unit benches, model self-tests, four-state X test, both top-level regressions side by side, galois signature check, with coverage data |
+| `make coverage` | Line and branch coverage per unit and the test plan's cover points of each block, from the data of `make test` |
+| `make elab` | Yosys reads each block; no latch outside the clock gate, no loop, undriven or multiply driven net |
+| `make formal` | The SymbiYosys proofs of both blocks at small sizes, one result line each |
+| `make mutants-ci` | The one-line RTL mutants of dv/mutants.tsv of the units listed for CI, each against its test |
+| `make synth` | ASAP7 synthesis and floorplan timing of each block with the stock flow (`synth-lbist`, `synth-mbist`); cells per unit and worst slack (outside CI) |
+| `make pnr` | Each whole block through the stock flow to a routed layout (`pnr-lbist`, `pnr-mbist`), with sign-off timing at both corners in functional and scan mode (outside CI) |
+| `make gls` | Gate-level runs on the synthesized netlists, and a reset from X in Icarus (outside CI) |
 | `make grade` | Fault grading of the sample circuit, the top-off seeds through the block and the 200-fault verdicts (outside CI) |
 | `make tables` | Regenerates rtl/kl_tables_pkg.sv |
 
@@ -130,12 +208,15 @@ fails.
 Every figure names the make target that measured it. Targets are the
 customer's figures.
 
+### LBIST block
+
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | under 12,000 | 11,443 | `make synth` |
-| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +402.1 ps | `make synth` |
-| Worst hold slack at the fast corner (BC), floorplan | not negative | +14.2 ps | `make synth` |
-| Layout: routed, router DRC, setup and hold slack at WC and BC | all routed, no DRC violation, no negative slack | passed on an earlier commit of this release (see known issues): 0 unrouted nets, 0 DRC violations, setup +90.1 ps (WC), hold +13.5 ps (BC), clock-gate enables +90.1 / +114.9 ps | `make pnr` |
+| Cells without macros, flat synthesis | under 12,000 | 11,443 | `make synth-lbist` |
+| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +402.1 ps | `make synth-lbist` |
+| Worst hold slack at the fast corner (BC), floorplan | not negative | +14.2 ps | `make synth-lbist` |
+| Layout of the release RTL: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | not met: 0 unrouted nets, 0 DRC violations, setup +28.3 ps (WC), hold -3.3 ps (BC, see known issues), clock-gate enables +28.3 / +114.0 ps, the same in both modes | `make pnr-lbist` |
+| Layout of an earlier commit of this release | as above | passed: setup +90.1 ps (WC), hold +13.5 ps (BC), clock-gate enables +90.1 / +114.9 ps | `make pnr-lbist` |
 | Cycles between patterns, L = 1, full rate, single capture / pair | L + 4 = 5 | 4 / 5 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, full rate, single / pair | 12 | 11 / 12 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, half rate, single / pair | 2 (L + 4) = 24 | 21 / 22 | `make test` (measure_pattern_cost) |
@@ -151,9 +232,8 @@ customer's figures.
 | Formal proofs | all pass | 6 of 6 pass (`cdc` bounded at 58 steps, `fifo` at 18 cycles, the others unbounded) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived (M15, M35) | `make mutants-ci` |
 | Gate-level `smoke` / reset from X | pass | TEST PASSED / 59 of 59 checks | `make gls` |
-| Clean-clone CI, empty HOME, 8 cores | about 30 minutes | 25.9 minutes (1,552 s), passed | `.ci/run` |
 
-Per-unit cells from the hierarchical run of `make synth` (port buffers
+Per-unit cells from the hierarchical run of `make synth-lbist` (port buffers
 included, so the sum is above the flat figure):
 
 | Unit | Cells |
@@ -169,9 +249,42 @@ included, so the sum is above the flat figure):
 | two kl_rst_sync | 12 |
 | Sum, hierarchical | 12,035 |
 
-The flat run is the instance figure. `make synth` takes about 8 minutes.
-The GLFSR update takes 288 two-input XORs with the chosen feedback
+The flat run is the instance figure. `make synth-lbist` takes about 8
+minutes. The GLFSR update takes 288 two-input XORs with the chosen feedback
 polynomial, as reported by `make tables`.
+
+### Memory BIST block
+
+The customer set no cell or timing figure of its own for this block beyond
+the 425 MHz clock, so the targets below come from the requirements that bind
+every block and from its specification.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Cells without macros, flat synthesis | planned about 10,000 | 24,385 (see known issues) | `make synth-mbist` |
+| Worst setup slack at WC, 425 MHz, floorplan, flat / hierarchical | not negative | +131.7 ps / +300.4 ps | `make synth-mbist` |
+| Worst hold slack at BC, floorplan, flat | not negative | +17.8 ps | `make synth-mbist` |
+| Overhead of a pass, clean runs of every built-in program on every memory alone and on all three | at most 16 cycles, exactly as specified | 6 cycles a pass and 2 for the run start, every pass exactly as the formula | `make test` (builtin_mats_plus, builtin_march_cm, builtin_march_ss, builtin_retention) |
+| Overhead of a raw test followed by a repair load, without and with a following pass | 8 and 10 cycles | 8 and 10, as specified | `make test` (repair_no_verify) |
+| Random fault sets judged by the exhaustive solver: 2/2, 2/0 and 1/2 spares | at least 300 each, every verdict equal | 306, 302 and 305 judged, all equal, every solution valid, verify and functional sweep clean | `make test` (repair_random) |
+| Top-level tests | all pass | 67 runs of 56 tests pass | `make test` |
+| Mutants, 30 rows | at most 2 waived | 24 killed, 2 waived (M43, M44), 4 survive (M50, M58, M61, M62, see known issues) | `make mutants` |
+| Gate-level test on the flat netlist / reset from X | pass | repair_cell_row TEST PASSED / 57 of 57 checks | `make gls` |
+
+Per-unit cells from the hierarchical run of `make synth-mbist` (port buffers
+included):
+
+| Unit | Cells |
+|---|---|
+| kl_mbist_collar, memory 2 (64 x 254) | 10,376 |
+| kl_mbist_regs | 5,293 |
+| kl_mbist_bira | 4,464 |
+| kl_mbist_collar, memory 0 (256 x 32) | 2,165 |
+| kl_mbist_collar, memory 1 (2048 x 39) | 1,741 |
+| kl_mbist_march | 1,612 |
+| kl_mbist_ctrl | 1,155 |
+| two kl_rst_sync and the top level | 65 |
+| Sum, hierarchical | 26,871 |
 
 ## Known issues
 
