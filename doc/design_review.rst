@@ -299,7 +299,8 @@ findings are the MR rows.
        one-cycle commit request from the BIST side passes a synchronizer
        there, so the repair register loads whole or not at all.
      - top test ``repair_reset_commit`` (``rst_ni`` in each cycle around a
-       commit); unit bench ``unit_mbist_collar``
+       commit); unit bench ``unit_mbist_collar``; ``make formal``
+       (``mbist_commit``)
    * - MR-5
      - A recount of collar 2 (254 spare-row flops, steering, the 256-column
        compare and extraction) gives about 3,500 cells, not 2,500.

@@ -64,63 +64,63 @@ module kl_mbist_top
   localparam kl_mbist_geom_t [MaxMems-1:0] Geometry = RefGeometry;
 
   // Synchronized resets
-  logic                                      bist_rst_pin_n;
-  logic                                      bist_rst_n;
-  logic                                      func_rst_n;
+  logic                                   bist_rst_pin_n;
+  logic                                   bist_rst_n;
+  logic                                   func_rst_n;
 
   // Configuration and run control
-  kl_mbist_cfg_t                             reg_cfg;
-  kl_mbist_cfg_t                             run_cfg;
-  kl_mbist_elem_t   [MaxElements-1:0]        user_program;
-  logic                                      apb_start;
-  logic                                      apb_abort;
-  logic                                      run_busy;
-  logic             [MemIdxWidth-1:0]        run_mem;
-  logic             [              2:0]      run_step;
-  logic                                      run_start;
-  logic                                      done_event;
-  kl_mbist_errors_t                          run_errors;
+  kl_mbist_cfg_t                          reg_cfg;
+  kl_mbist_cfg_t                          run_cfg;
+  kl_mbist_elem_t    [   MaxElements-1:0] user_program;
+  logic                                   apb_start;
+  logic                                   apb_abort;
+  logic                                   run_busy;
+  logic              [   MemIdxWidth-1:0] run_mem;
+  logic              [               2:0] run_step;
+  logic                                   run_start;
+  logic                                   done_event;
+  kl_mbist_errors_t                       run_errors;
 
   // Results
-  logic             [MemIdxWidth-1:0]        result_mem;
-  kl_mbist_result_t                          result;
-  logic                                      result_verdict_we;
-  logic                                      result_status_we;
+  logic              [   MemIdxWidth-1:0] result_mem;
+  kl_mbist_result_t                       result;
+  logic                                   result_verdict_we;
+  logic                                   result_status_we;
 
   // APB repair writes
-  logic                                      apb_repair_req;
-  logic             [MemIdxWidth-1:0]        apb_repair_mem;
-  kl_mbist_repair_t                          apb_repair_data;
-  logic                                      apb_repair_done;
+  logic                                   apb_repair_req;
+  logic              [   MemIdxWidth-1:0] apb_repair_mem;
+  kl_mbist_repair_t                       apb_repair_data;
+  logic                                   apb_repair_done;
 
   // Passes
-  logic                                      pass_start;
-  logic             [MemIdxWidth-1:0]        pass_mem;
-  logic                                      pass_repaired;
-  kl_mbist_geom_t                            pass_geom;
-  logic                                      march_abort;
-  logic                                      early_stop;
-  kl_mbist_op_t                              op;
+  logic                                   pass_start;
+  logic              [   MemIdxWidth-1:0] pass_mem;
+  logic                                   pass_repaired;
+  kl_mbist_geom_t                         pass_geom;
+  logic                                   march_abort;
+  logic                                   early_stop;
+  kl_mbist_op_t                           op;
 
   // Analysis
-  kl_mbist_fail_t                            record;
-  logic                                      analysis_valid;
-  kl_mbist_verdict_e                         verdict;
-  kl_mbist_repair_t                          solution;
-  logic             [              1:0]      rows_used;
-  logic             [              1:0]      ios_used;
-  logic                                      pass_fail;
-  logic             [FailCountWidth-1:0]     fail_count;
-  logic                                      capture_valid;
-  kl_mbist_fail_t                            capture;
+  kl_mbist_fail_t                         record;
+  logic                                   analysis_valid;
+  kl_mbist_verdict_e                      verdict;
+  kl_mbist_repair_t                       solution;
+  logic              [               1:0] rows_used;
+  logic              [               1:0] ios_used;
+  logic                                   pass_fail;
+  logic              [FailCountWidth-1:0] fail_count;
+  logic                                   capture_valid;
+  kl_mbist_fail_t                         capture;
 
   // Collars
-  logic             [      MaxMems-1:0]      bist_sel;
-  logic             [      MaxMems-1:0]      stage_we;
-  logic             [      MaxMems-1:0]      commit;
-  kl_mbist_repair_t                          stage_data;
-  kl_mbist_repair_t [      MaxMems-1:0]      repair;
-  kl_mbist_fail_t   [     NumMems-1:0]       collar_record;
+  logic              [       MaxMems-1:0] bist_sel;
+  logic              [       MaxMems-1:0] stage_we;
+  logic              [       MaxMems-1:0] commit;
+  kl_mbist_repair_t                       stage_data;
+  kl_mbist_repair_t  [       MaxMems-1:0] repair;
+  kl_mbist_fail_t    [       NumMems-1:0] collar_record;
 
   // Release the BIST side on both resets and the functional side on por_ni
   // alone, so that a controller reset keeps every repair
@@ -357,8 +357,8 @@ module kl_mbist_top
   // Only the selected collar returns records
   `KL_ASSERT(OneCollarRecord_A, $onehot0({collar_record[2].valid | collar_record[2].last,
                                           collar_record[1].valid | collar_record[1].last,
-                                          collar_record[0].valid | collar_record[0].last}),
-             clk_i, bist_rst_n)
+                                          collar_record[0].valid | collar_record[0].last}), clk_i,
+             bist_rst_n)
 
   // The strobes and protection are ignored
   logic unused_apb;

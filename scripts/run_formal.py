@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
 import subprocess
@@ -39,6 +40,21 @@ SMALL_SIZES = {
     "FifoBaseWord": 4,
 }
 
+# Memory BIST package sizes for the proofs: 8 words, 16 columns, short pause
+# and wait counters. The key-on TIMEOUT and PAUSE_CYCLES would wrap to 0 at
+# these widths, so they take small values instead.
+MBIST_SMALL_SIZES = {
+    "AddrWidth": 3,
+    "ColWidth": 4,
+    "PauseWidth": 3,
+    "TimeoutWidth": 3,
+    "FailCountWidth": 3,
+}
+MBIST_KEY_ON = {
+    "pause_cycles": 2,
+    "timeout": 5,
+}
+
 
 def log(msg):
     print(f"formal: {msg}", flush=True)
@@ -59,6 +75,27 @@ def write_small_package():
     return True
 
 
+def write_mbist_package():
+    with open(os.path.join(ROOT, "rtl", "kl_mbist_pkg.sv"), encoding="utf-8") as handle:
+        text = handle.read()
+    for name, value in MBIST_SMALL_SIZES.items():
+        pattern = rf"(localparam int unsigned {name} = )\d+;"
+        text, count = re.subn(pattern, rf"\g<1>{value};", text)
+        if count != 1:
+            log(f"kl_mbist_pkg has no single definition of {name}")
+            return False
+    for field, value in MBIST_KEY_ON.items():
+        pattern = rf"(\b{field}: \w+'\()\d+(\))"
+        text, count = re.subn(pattern, rf"\g<1>{value}\g<2>", text)
+        if count != 1:
+            log(f"kl_mbist_pkg has no single key-on value of {field}")
+            return False
+    os.makedirs(BUILD, exist_ok=True)
+    with open(os.path.join(BUILD, "mbist_pkg.sv"), "w", encoding="utf-8") as handle:
+        handle.write(text)
+    return True
+
+
 def proof_depth(sby_path):
     with open(sby_path, encoding="utf-8") as handle:
         text = handle.read()
@@ -75,16 +112,26 @@ def run_proof(name):
     sby_path = os.path.join(FORMAL, f"{name}.sby")
     workdir = os.path.join(BUILD, name)
     start = time.time()
-    cmd = ["sby", "-f", "-d", workdir, sby_path]
+    # A proof with several tasks gets one work folder per task, and passes
+    # only when every task passes
+    with open(sby_path, encoding="utf-8") as handle:
+        tasks = re.search(r"^\[tasks\]", handle.read(), re.M) is not None
+    cmd = ["sby", "-f", "--prefix" if tasks else "-d", workdir, sby_path]
     try:
         result = subprocess.run(cmd, cwd=FORMAL, capture_output=True, text=True,
                                 timeout=PROOF_TIMEOUT)
         output = result.stdout + result.stderr
-        match = re.search(r"DONE \((\w+), rc=\d+\)", output)
-        status = match.group(1) if match else "ERROR"
+        done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+        failing = [status for status in done if status != "PASS"]
+        status = (failing[0] if failing else "PASS") if done else "ERROR"
+        if status == "PASS" and result.returncode != 0:
+            status = "ERROR"
     except subprocess.TimeoutExpired as exc:
         output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
         status = "TIMEOUT"
+    except OSError as exc:
+        output = f"cannot run sby: {exc}\n"
+        status = "ERROR"
     with open(os.path.join(BUILD, f"{name}.log"), "w", encoding="utf-8") as handle:
         handle.write(output)
     if status not in ("PASS", "FAIL"):
@@ -95,19 +142,19 @@ def run_proof(name):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("proofs", nargs="*", help="run only these proofs")
+    parser.add_argument("proofs", nargs="*", help="run only these proofs, or shell patterns such as mbist_*")
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("KL_JOBS", "4")))
     args = parser.parse_args()
 
     os.environ["TMPDIR"] = "/tmp"
     names = sorted(os.path.splitext(entry)[0] for entry in os.listdir(FORMAL) if entry.endswith(".sby"))
     if args.proofs:
-        missing = [name for name in args.proofs if name not in names]
+        missing = [pattern for pattern in args.proofs if not fnmatch.filter(names, pattern)]
         if missing:
             log(f"no proof named {' '.join(missing)}")
             return 1
-        names = args.proofs
-    if not write_small_package():
+        names = [name for name in names if any(fnmatch.fnmatch(name, pattern) for pattern in args.proofs)]
+    if not write_small_package() or not write_mbist_package():
         return 1
 
     log(f"running {len(names)} proofs on {args.jobs} workers, {PROOF_TIMEOUT} s each")
@@ -119,12 +166,12 @@ def main():
             name, status, depth, seconds, failed = future.result()
             results.append((name, status))
             note = f", failed {' '.join(failed)}" if failed else ""
-            log(f"{status:8s} {name:10s} {depth}, {seconds:.0f} s{note}")
+            log(f"{status:8s} {name:13s} {depth}, {seconds:.0f} s{note}")
 
     failed = [name for name, status in results if status != "PASS"]
     log(f"{len(results) - len(failed)} passed, {len(failed)} failed in {time.time() - start:.0f} s")
     for name in failed:
-        log(f"see build/formal/{name}.log and build/formal/{name}/")
+        log(f"see build/formal/{name}.log and build/formal/{name}*/")
     return 1 if failed else 0
 
 

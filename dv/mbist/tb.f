@@ -10,5 +10,6 @@ dv/mbist/model/kl_mbist_solver_pkg.sv
 dv/bfm/kl_apb_bfm.sv
 dv/bfm/kl_mbist_sys_bfm.sv
 dv/bfm/kl_mbist_func_bfm.sv
+dv/mbist/formal/kl_mbist_formal_sva.sv
 dv/mbist/tb/kl_mbist_cover.sv
 dv/mbist/tb/kl_mbist_tb.sv

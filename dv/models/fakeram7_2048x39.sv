@@ -1,15 +1,15 @@
 // Behavioral model of fakeram7_2048x39
 
 module fakeram7_2048x39 (
-  output logic [38:0] rd_out,
-  input  logic [10:0]  addr_in,
-  input  logic        we_in,
-  input  logic [38:0] wd_in,
-  input  logic        clk,
-  input  logic        ce_in
+    output logic [38:0] rd_out,
+    input  logic [10:0] addr_in,
+    input  logic        we_in,
+    input  logic [38:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
 );
 
-  logic [38:0] mem [2048];
+  logic [38:0] mem[2048];
 
   // Read data one edge after a read, unknown after a write
   always_ff @(posedge clk) begin

@@ -1,15 +1,15 @@
 // Behavioral model of fakeram7_256x34
 
 module fakeram7_256x34 (
-  output logic [33:0] rd_out,
-  input  logic [7:0]  addr_in,
-  input  logic        we_in,
-  input  logic [33:0] wd_in,
-  input  logic        clk,
-  input  logic        ce_in
+    output logic [33:0] rd_out,
+    input  logic [ 7:0] addr_in,
+    input  logic        we_in,
+    input  logic [33:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
 );
 
-  logic [33:0] mem [256];
+  logic [33:0] mem[256];
 
   // Read data one edge after a read, unknown after a write
   always_ff @(posedge clk) begin

@@ -289,22 +289,25 @@ included):
 ## Known issues
 
 Each line is a missed target, a feature not yet built, or a known weakness.
-None of them is a known data corruption or hang in the block.
+None of them is a known data corruption or hang in either block.
 
-- `make pnr` last ran in full on an earlier commit of this release (the one
-  that added the falling-edge input stage), because a layout takes over an
-  hour on the shared 8-core machine. That run passed: every net routed, no
-  router DRC violation, worst setup slack +90.1 ps (WC, `core_clk`), worst
-  hold slack +13.5 ps (BC, `core_clk`). The RTL changed after it in these
-  places: the test enable of the clock gates and the reset synchronizer
-  bypass, the kl_part exit timer, the crossing rule after a core reset, the
-  run-end input of kl_diag and the asynchronous reset of the PRPG state.
-  A layout of the release RTL went through placement, clock tree synthesis
-  (15 hold endpoints fixed with 4 buffers) and global routing with a worst
-  setup slack of +20.5 ps and no hold violation on global-route
-  parasitics, and was stopped in detailed routing for lack of time. The
-  release RTL therefore has no routed layout, DRC count or sign-off timing
-  of its own.
+### LBIST block
+
+
+- The layout of the release RTL (`make pnr-lbist`) misses hold by 3.3 ps.
+  Every net is routed and the router reports no DRC violation. Worst setup
+  slack is +28.3 ps at WC. Worst hold slack is -3.3 ps at BC, on three paths
+  from the byte registers of kl_prpg into the write data of the seed macro,
+  whose library asks for 50 ps of hold, and it is the same in functional and
+  scan mode. The static test enable is now timed in each mode by case
+  analysis (the earlier +20.5 ps path through the reset synchronizer bypass
+  is gone). The RTL fix for the macro's write data is not made yet. Detailed
+  routing took 2 hours on 4 cores of a machine shared with other builds. An
+  earlier commit of this release (before the test enable of the clock gates,
+  the reset synchronizer bypass, the kl_part exit timer, the crossing rule
+  after a core reset, the run-end input of kl_diag and the asynchronous
+  reset of the PRPG state) passed its layout with +90.1 ps setup and +13.5 ps
+  hold.
 - The RTL cover property OverrunSetOnCapture_C in kl_tdr (a drop and the
   capture that clears OVERRUN on the same TCK edge) is not hit by any test.
 - The first layout stopped in clock tree synthesis with 941 hold violations
@@ -362,3 +365,37 @@ None of them is a known data corruption or hang in the block.
   dv/tests/cases/mutant_waivers.list: M15 changes a reset value that only
   matters before the first START, and M35 adds a loop iteration on a chain
   that does not exist. Neither was proved equivalent with eqy.
+
+### Memory BIST block
+
+- The block is feature complete but not yet closed for release: it has no
+  layout of its own yet (`make pnr-mbist`), and its coverage and formal
+  sign-off are in work.
+- The flat synthesis gives 24,385 cells against the plan's budget of about
+  10,000. The collar of memory 2 alone takes 10,376 (its 254-bit falling-edge
+  input stage, the spare row, a comparator per column for each of the two
+  removed columns, and the compare and extraction over 256 columns), the
+  registers 5,293 and the analysis 4,464. No path fails at the floorplan.
+- Four mutants survive and are not proved equivalent with eqy or mcy: M50
+  and M58 in kl_mbist_ctrl and M62 in kl_mbist_march change the reset value
+  of a flop that is loaded again before any use, and M61 in kl_mbist_march
+  breaks a branch for configurations that the registers refuse. The block's
+  two waivers are taken by M43 and M44 in the collar, so the rows of
+  kl_mbist_ctrl and kl_mbist_march are left out of `make mutants-ci` and run
+  only in `make mutants`.
+- The faulty macro models and the reference model share the fault
+  functions of one package, so a wrong fault behaviour cannot show as a
+  mismatch between them. Only the model self-test's hand-worked cases check
+  the fault kinds.
+- No top-level test reads STATUS.STEP in the analysis, repair load or verify
+  step, saturates FAIL_COUNT (the analysis unit bench does), runs a
+  configuration other than the reference one (the collar unit bench runs six
+  geometries), or uses TIMEOUT above 1,024 or PAUSE_CYCLES above 4,096.
+- Whether the records of the last four operations before an abort are
+  counted is left open by the specification, and no test looks at it.
+- The shared APB BFM's 200 ps drive delay rounds to zero under the memory
+  BIST testbench's 1 ns time unit, so there it drives at the clock edge. The
+  block samples on the falling edge, so no result changes.
+- Icarus cannot compile the fault package, so the reset from X in `make gls`
+  runs the netlist with the plain macro models of dv/models.
+
