@@ -386,13 +386,10 @@ What the memory BIST tests leave out
   left open by the specification. The tests abort only where no record is
   in flight, so this is never looked at.
 * A functional access in the cycle in which the repair register changes may
-  use either value. No top-level test makes one. The collar bench accepts
-  the old value, the new value, or the row match of the old repair with the
-  steering of the new one.
-* ``repair_reset_commit`` requires the new repair after a reset in cycle
-  t0 + S + 8, although a verify test follows. The specification bounds the
-  load by F only when no pass follows it, so this is the testbench's own
-  choice.
+  use either value. ``meet_func_repair_write`` accepts either value only in
+  the cycles the specification allows, and the collar bench accepts the old
+  value, the new value, or the row match of the old repair with the steering
+  of the new one.
 * Runs with a repair are checked through F and the registers, not access by
   access, so the slot timing of a verify test is seen only through F.
 * STATUS.STEP is read while idle, in the request, in a raw test and in the
@@ -403,3 +400,67 @@ What the memory BIST tests leave out
   to 4,096. The largest values of both fields are not run.
 * A run with ``test_en_i`` high is not supported and not run, and the scan
   of the flops is left to the SoC.
+
+Memory BIST coverage
+--------------------
+
+``make coverage`` reports the memory BIST block beside the LBIST block, from
+the data that the regression leaves in ``build/coverage`` for the runs listed
+in ``runs_mbist.txt``. It counts the RTL lines and branches of every
+``kl_mbist_`` unit and of the shared wrappers, applies the exclusions of
+``dv/tests/cases/mbist_coverage_exclusions.list`` (each with its reason),
+and requires every cover point of ``dv/tests/cases/mbist_cover_points.list``
+to be hit. The cover points sit in ``dv/mbist/tb/kl_mbist_cover.sv``, bound
+into ``kl_mbist_top``: each built-in program on each memory, each background,
+each memory status, each ERROR bit, early stop, each sub-analyzer order as
+the chosen one, each meeting case of the specification and each reset
+alone. A few of them read signals inside the RTL, so the file is left out of
+the gate-level build.
+
+Memory BIST formal proofs
+-------------------------
+
+``make formal`` runs five memory BIST proofs beside the LBIST ones, on a
+small package (8 words, 16 columns, and 3-bit pause, timeout and fail-count
+fields, with the key-on TIMEOUT and PAUSE_CYCLES set to 5 and 2 there). The
+falling-edge input registers are clocked on the rising edge in the proofs,
+which only delays the free inputs by one cycle. Every property is also a
+concurrent assertion in ``dv/mbist/formal/kl_mbist_formal_sva.sv``, bound
+into the RTL of the top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Design
+     - Properties
+   * - ``mbist_bira``
+     - ``kl_mbist_bira``
+     - A sub-analyzer never holds more than R rows or C columns, a record
+       once covered stays covered, and an alive sub-analyzer covers every
+       record it has seen in the pass (one free watched record).
+   * - ``mbist_march``
+     - ``kl_mbist_march``, 2 to 8 words, every program
+     - The op bus follows a reference walk of the pass every cycle, one free
+       (background, element, word, operation) is applied exactly once and
+       before the marker, with free aborts and stops.
+   * - ``mbist_collar``
+     - ``kl_mbist_collar`` at R2/C2, R1/C1 and R1/C0 with an ideal macro
+     - With any legal repair the functional port reads the last write to a
+       tracked word, the two sides never reach the macro in one cycle, and
+       ``busy_o`` covers every BIST access.
+   * - ``mbist_commit``
+     - ``kl_mbist_ctrl`` and a collar
+     - The repair register holds its old or its new value when the BIST
+       reset cuts a staging or a commit in any cycle. The reset is modelled
+       as a cut cycle in which a stage enable or commit may be lost and the
+       staged data may take any value.
+   * - ``mbist_ctrl``
+     - ``kl_mbist_ctrl`` with two memories and free analysis timing
+     - The four-phase handshake, ``bist_sel`` only between E and F, and the
+       abort bound (``mem_req_o`` falls within 5 edges, ``done_o`` rises
+       within 5 + TIMEOUT + 1).
+
+The ``mbist_commit`` proof assumes that an analysis comes at least 5 edges
+after its pass starts, which the March engine and the collar pipeline give.
+

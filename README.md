@@ -195,7 +195,7 @@ fails.
 | `make test` | Unit benches, model self-tests, four-state X test, both top-level regressions side by side, galois signature check, with coverage data |
 | `make coverage` | Line and branch coverage per unit and the test plan's cover points of each block, from the data of `make test` |
 | `make elab` | Yosys reads each block; no latch outside the clock gate, no loop, undriven or multiply driven net |
-| `make formal` | The SymbiYosys proofs of both blocks at small sizes, one result line each |
+| `make formal` | The SymbiYosys proofs of both blocks at small sizes (six LBIST, five memory BIST), one result line each |
 | `make mutants-ci` | The one-line RTL mutants of dv/mutants.tsv of the units listed for CI, each against its test |
 | `make synth` | ASAP7 synthesis and floorplan timing of each block with the stock flow (`synth-lbist`, `synth-mbist`); cells per unit and worst slack (outside CI) |
 | `make pnr` | Each whole block through the stock flow to a routed layout (`pnr-lbist`, `pnr-mbist`), with sign-off timing at both corners in functional and scan mode (outside CI) |
@@ -268,6 +268,7 @@ every block and from its specification.
 | Overhead of a raw test followed by a repair load, without and with a following pass | 8 and 10 cycles | 8 and 10, as specified | `make test` (repair_no_verify) |
 | Random fault sets judged by the exhaustive solver: 2/2, 2/0 and 1/2 spares | at least 300 each, every verdict equal | 306, 302 and 305 judged, all equal, every solution valid, verify and functional sweep clean | `make test` (repair_random) |
 | Top-level tests | all pass | 67 runs of 56 tests pass | `make test` |
+| Formal proofs at small sizes | all pass | 5 of 5 pass, all unbounded (`mbist_bira` and `mbist_march` by induction at depth 2) | `make formal` |
 | Mutants, 30 rows | at most 2 waived | 24 killed, 2 waived (M43, M44), 4 survive (M50, M58, M61, M62, see known issues) | `make mutants` |
 | Gate-level test on the flat netlist / reset from X | pass | repair_cell_row TEST PASSED / 57 of 57 checks | `make gls` |
 
@@ -368,9 +369,8 @@ None of them is a known data corruption or hang in either block.
 
 ### Memory BIST block
 
-- The block is feature complete but not yet closed for release: it has no
-  layout of its own yet (`make pnr-mbist`), and its coverage and formal
-  sign-off are in work.
+- The block is feature complete but not yet released: it has no layout of
+  its own yet (`make pnr-mbist`).
 - The flat synthesis gives 24,385 cells against the plan's budget of about
   10,000. The collar of memory 2 alone takes 10,376 (its 254-bit falling-edge
   input stage, the spare row, a comparator per column for each of the two
