@@ -268,9 +268,17 @@ every block and from its specification.
 | Overhead of a raw test followed by a repair load, without and with a following pass | 8 and 10 cycles | 8 and 10, as specified | `make test` (repair_no_verify) |
 | Random fault sets judged by the exhaustive solver: 2/2, 2/0 and 1/2 spares | at least 300 each, every verdict equal | 306, 302 and 305 judged, all equal, every solution valid, verify and functional sweep clean | `make test` (repair_random) |
 | Top-level tests | all pass | 67 runs of 56 tests pass | `make test` |
+| RTL line / branch coverage, whole regression | at least 90% each | 100% / 99.6% (169 of 169, 275 of 276, 11 points excluded with their reasons) | `make coverage` |
+| Test plan cover points hit | all | 57 of 57 (and 24 of 26 RTL cover properties) | `make coverage` |
 | Formal proofs at small sizes | all pass | 5 of 5 pass, all unbounded (`mbist_bira` and `mbist_march` by induction at depth 2) | `make formal` |
 | Mutants, 30 rows | at most 2 waived | 24 killed, 2 waived (M43, M44), 4 survive (M50, M58, M61, M62, see known issues) | `make mutants` |
 | Gate-level test on the flat netlist / reset from X | pass | repair_cell_row TEST PASSED / 57 of 57 checks | `make gls` |
+
+Both blocks share one CI run:
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Clean-clone CI of both blocks, empty HOME, 8 cores shared with a layout | about 30 minutes | 39.2 minutes (2,350 s), passed | `.ci/run` |
 
 Per-unit cells from the hierarchical run of `make synth-mbist` (port buffers
 included):
@@ -318,12 +326,13 @@ None of them is a known data corruption or hang in either block.
   the XOR trees changes. It is 11,443 on this release, but an intermediate
   commit of the same round gave 12,682, over the target, so the margin is
   thin.
-- The clean-clone CI run (`.ci/run`, empty HOME, 8 cores) took 25.9
-  minutes: lint 114 s, elab 2 s, formal 169 s and mutants 559 s beside a
-  regression of 1,549 s, then coverage 1 s. The regression is bounded by two
-  builds of the top-level testbench (852 s, most of it one large C++ file)
-  and the second, deliberately broken build of the capture-count check. An
-  earlier run on a machine shared with a layout took 31.7 minutes.
+- The clean-clone CI run of both blocks (`.ci/run`, empty HOME, 8 cores
+  shared with a layout of the memory BIST block) took 39.2 minutes against
+  the aim of about 30: lint 208 s, elab 11 s, formal 530 s and mutants
+  1,979 s beside a regression of 2,344 s, then coverage 3 s. The regression
+  is bounded by the build of the LBIST testbench (1,211 s here, most of it
+  one large C++ file) and its key-on run. The LBIST block alone took 25.9
+  minutes in its release run.
 - The crossing proof (`cdc`) is bounded at 58 steps, which covers the first
   command and seed after two core resets but not a second one. It assumes
   at least two core clock edges per TCK cycle (the specification requires
@@ -398,4 +407,9 @@ None of them is a known data corruption or hang in either block.
   block samples on the falling edge, so no result changes.
 - Icarus cannot compile the fault package, so the reset from X in `make gls`
   runs the netlist with the plain macro models of dv/models.
+- The RTL cover properties AbortAtStart_C and StopInPause_C of
+  kl_mbist_march, and the branch that ends a pass at its start (an empty
+  program, no background, or an abort in the start cycle), are not reached at
+  the top level, because the registers refuse those configurations and the
+  controller never aborts in that cycle.
 
