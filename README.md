@@ -255,9 +255,9 @@ polynomial, as reported by `make tables`.
 
 ### Memory BIST block
 
-The customer set no cell or timing figure of its own for this block beyond
-the 425 MHz clock, so the targets below come from the requirements that bind
-every block and from its specification.
+No cell figure is required of this block, so its cell count is compared
+with the budget that its architecture set. The other targets are those that
+bind every block and those of its specification.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -380,8 +380,8 @@ None of them is a known data corruption or hang in either block.
 
 - The block is feature complete but not yet released: it has no layout of
   its own yet (`make pnr-mbist`).
-- The flat synthesis gives 24,385 cells against the plan's budget of about
-  10,000. The collar of memory 2 alone takes 10,376 (its 254-bit falling-edge
+- The flat synthesis gives 24,385 cells against the architecture's budget
+  of about 10,000. The collar of memory 2 alone takes 10,376 (its 254-bit falling-edge
   input stage, the spare row, a comparator per column for each of the two
   removed columns, and the compare and extraction over 256 columns), the
   registers 5,293 and the analysis 4,464. No path fails at the floorplan.
