@@ -378,8 +378,13 @@ None of them is a known data corruption or hang in either block.
 
 ### Memory BIST block
 
-- The block is feature complete but not yet released: it has no layout of
-  its own yet (`make pnr-mbist`).
+- The block is feature complete but not yet released, and it has no routed
+  layout yet. A first `make pnr-mbist` passed placement, clock tree
+  synthesis (no setup or hold violation to repair) and global routing with a
+  worst setup slack of +24.7 ps at WC, on the recovery path from the BIST
+  reset synchronizer to a falling-edge input flop of the registers. Its
+  detailed routing was still running when these results were written down,
+  so the block has no DRC count or sign-off timing of its own.
 - The flat synthesis gives 24,385 cells against the architecture's budget
   of about 10,000. The collar of memory 2 alone takes 10,376 (its 254-bit falling-edge
   input stage, the spare row, a comparator per column for each of the two
