@@ -140,7 +140,8 @@ a rising edge when it had that value at the falling edge before.
      - in
      - 1
      - Start of a key-on run; a run starts at the edge after it is first
-       seen high after being seen low
+       seen high after being seen low. A reset counts as seen low, so a
+       level held high over a reset release starts a run
    * - ``done_o``
      - out
      - 1
@@ -259,8 +260,8 @@ the edge at which ``done_o`` rises (``STATUS.BUSY``).
    * - 0x000
      - ID
      - RO
-     - 0x4B4D0001
-     - Block "KM", version 0.1
+     - 0x4B4D0101
+     - Block "KM", version 1.1
    * - 0x004
      - CTRL
      - WO
@@ -892,6 +893,14 @@ Where requests meet
      - one abort at that edge, and ERROR.ACK_DROP is set
    * - an abort at the edge that ends the analysis of a raw test
      - the abort wins: VERDICT none, status aborted, repair register unchanged
+   * - an abort at the edge that ends a verify test, which is also the
+       edge at which the next memory's pass starts
+     - the abort wins: the memory reads aborted and keeps the VERDICT, SOL
+       and repair register of its analysis; the next memory stays not tested
+   * - an ABORT whose setup phase ends at the edge at which a ``start_i``
+       run starts
+     - the block counts as idle there, so the ABORT is ignored and the run
+       completes
    * - ``rst_ni`` in any cycle around a repair commit
      - the repair register holds either the old or the new value
    * - a functional access in the cycle ``busy_o`` rises

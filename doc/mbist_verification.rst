@@ -293,6 +293,18 @@ specification stands for an edge or a rule that the test states itself.
        run
      - CAPTURE, FAIL_COUNT, VALID past the end
      - Model
+   * - ``status_steps``
+     - Back-to-back STATUS reads over runs with repair, verify and neither
+     - Every step in order at its first edge, MEM, no step value 7
+     - Specification, model
+   * - ``fail_count_saturation``
+     - 65,534, 65,535, 65,536 and 284,160 failing reads
+     - FAIL_COUNT saturates at 65,535, the record at FAIL_INDEX
+     - Specification, hand-worked counts, model
+   * - ``timeout_largest``, ``pause_largest``
+     - TIMEOUT 65,535, PAUSE_CYCLES 65,537, 1,048,577 and 0xFFFFFFFF
+     - Each wait at the limit and one past it, F - E to the cycle
+     - Specification, model
    * - ``repair_random`` (ten runs)
      - Random fault sets on each memory
      - Verdicts and solutions
@@ -392,12 +404,11 @@ What the memory BIST tests leave out
   of the new one.
 * Runs with a repair are checked through F and the registers, not access by
   access, so the slot timing of a verify test is seen only through F.
-* STATUS.STEP is read while idle, in the request, in a raw test and in the
-  release, never in the analysis, a repair load or a verify test.
-* FAIL_COUNT saturation is checked in ``unit_mbist_bira`` only. No top-level
-  run reaches 65,535 records.
-* TIMEOUT takes the values 16, 20, 30 and 1,024, and PAUSE_CYCLES values up
-  to 4,096. The largest values of both fields are not run.
+* The analysis step lasts one cycle, so ``status_steps`` sees it only by
+  polling STATUS every second cycle in two runs one edge apart. Software that
+  polls more slowly will usually miss it.
+* PAUSE_CYCLES of 0xFFFFFFFF is watched for 1,100,000 cycles of its pause and
+  then aborted. The full pause is not simulated.
 * A run with ``test_en_i`` high is not supported and not run, and the scan
   of the flops is left to the SoC.
 

@@ -290,6 +290,8 @@ module kl_mbist_tb;
   `include "kl_mbist_test_lib.svh"
   `include "kl_mbist_test_ctrl.svh"
   `include "kl_mbist_test_repair.svh"
+  `include "kl_mbist_test_edges.svh"
+  `include "kl_mbist_test_closure.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -327,6 +329,8 @@ module kl_mbist_tb;
     power_on();
     run_ctrl_test(test_name, found);
     if (!found) run_repair_test(test_name, found);
+    if (!found) run_edge_test(test_name, found);
+    if (!found) run_closure_test(test_name, found);
     if (!found) check(1'b0, {"unknown test ", test_name});
 
     finish_test();
