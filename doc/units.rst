@@ -137,6 +137,17 @@ Table windows
 window. kl_regs issues requests only while ``part_busy`` is low. The owning
 unit performs the read, merge and write for a write request.
 
+kl_prpg drives the write data of its seed macro from a falling-edge
+register inside kl_ram_sp (parameter ``FallWdata``). The merged word passes
+through a single AND-OR cell from the byte-select flops, and that path
+failed the macro's 50 ps hold time at BC after routing, because the macro's
+clock arrives later than the flops' clock. The register takes the word half
+a cycle before the write edge, so the macro sees the same data at the same
+edge as before. This is transparent at the cycle level because every source
+of the word (the byte selects, the macro output, the held table request and
+the held TAP seed) is launched by a rising edge or held through the write
+cycle.
+
 TAP seeds
 ---------
 

@@ -3,7 +3,11 @@
 module kl_ram_sp #(
     parameter int unsigned Words = 128,
     parameter int unsigned DataWidth = 64,
-    parameter int unsigned AddrWidth = $clog2(Words)
+    parameter int unsigned AddrWidth = $clog2(Words),
+    // Ignored, because the proofs run on one clock and the falling-edge
+    // write-data register of the product wrapper is transparent at the cycle
+    // level. Simulation runs that register.
+    parameter bit FallWdata = 1'b0
 ) (
     input  logic                 clk_i,
     input  logic                 req_i,

@@ -312,9 +312,12 @@ module kl_diag
     end
   end
 
+  // Take the write data on the falling edge for the macro's hold time, as
+  // kl_prpg does. Every source of ram_wdata is rising-edge logic.
   kl_ram_sp #(
       .Words    (GoldenRamWords),
-      .DataWidth(GoldenRamDataWidth)
+      .DataWidth(GoldenRamDataWidth),
+      .FallWdata(1'b1)
   ) u_golden_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),

@@ -215,9 +215,14 @@ module kl_prpg
     end
   end
 
+  // The write data is merged from flops through one AND-OR cell, a path
+  // short enough to fail the macro's hold time at BC after routing, so the
+  // macro takes it from a falling-edge register. Every source of ram_wdata
+  // is rising-edge logic or is held through the write cycle.
   kl_ram_sp #(
       .Words    (SeedRamWords),
-      .DataWidth(SeedRamDataWidth)
+      .DataWidth(SeedRamDataWidth),
+      .FallWdata(1'b1)
   ) u_seed_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),

@@ -399,9 +399,12 @@ module kl_xmask
   assign ram_write = tbl_write;
   assign ram_addr  = eng_req ? eng_addr : tbl_word;
 
+  // Take the write data on the falling edge for the macro's hold time, as
+  // kl_prpg does. Every source of ram_wdata is rising-edge logic.
   kl_ram_sp #(
       .Words    (MaskRamWords),
-      .DataWidth(MaskRamDataWidth)
+      .DataWidth(MaskRamDataWidth),
+      .FallWdata(1'b1)
   ) u_mask_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),
