@@ -243,6 +243,9 @@ read as 0 and ignore writes. The access types are RW (read and write), RO
 (read only; a write ends with PSLVERR and has no effect), W1P (write 1 to
 pulse, reads 0), and W1C (write 1 to clear).
 
+ID holds "KL" in its upper half and the version in its lower half, major
+then minor (0x0101 is version 1.1).
+
 .. list-table:: Register map
    :header-rows: 1
 
@@ -254,7 +257,7 @@ pulse, reads 0), and W1C (write 1 to clear).
    * - 0x000
      - ID
      - RO
-     - 0x4B4C0100
+     - 0x4B4C0101
      - n/a
    * - 0x004
      - CTRL
