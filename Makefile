@@ -125,7 +125,7 @@ mutants-ci:
 	python3 scripts/mutants.py run --ci
 
 FORMAT_FILES := rtl/*.sv dv/tb/*.sv dv/bfm/*.sv dv/model/*.sv dv/xtb/*.sv dv/unit/*/*.sv \
-  dv/gls/*.sv dv/formal/*.sv formal/*.sv dv/mbist/*/*.sv
+  dv/gls/*.sv dv/formal/*.sv formal/*.sv formal/mutant_eq/*.sv dv/mbist/*/*.sv
 
 format:
 	verible-verilog-format --inplace $(FORMAT_FILES)

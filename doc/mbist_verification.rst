@@ -475,3 +475,5 @@ into the RTL of the top-level testbench.
 The ``mbist_commit`` proof assumes that an analysis comes at least 5 edges
 after its pass starts, which the March engine and the collar pipeline give.
 
+
+.. include:: mutant_proofs.rst

@@ -7,6 +7,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -17,6 +18,11 @@ CI_UNITS = os.path.join(ROOT, "dv", "tests", "cases", "mutant_units.list")
 WAIVERS = os.path.join(ROOT, "dv", "tests", "cases", "mutant_waivers.list")
 MAX_WAIVED = 2
 WORK = os.path.join(ROOT, "build", "mutants")
+# Survivors with an equivalence proof in place of a test
+EQUIVALENCES = os.path.join(ROOT, "dv", "tests", "cases", "mutant_equivalences.list")
+PROOFS = os.path.join(ROOT, "formal", "mutant_eq")
+PROOF_WORK = os.path.join(ROOT, "build", "mutant_eq")
+PROOF_TIMEOUT = 900
 # Each block draws its own 30 rows across its own units
 BLOCKS = {
     "lbist": {
@@ -176,6 +182,22 @@ def read_waivers(rows):
     return waivers
 
 
+def read_equivalences():
+    proofs = {}
+    if os.path.exists(EQUIVALENCES):
+        with open(EQUIVALENCES, encoding="utf-8") as handle:
+            for line in handle:
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                fields = line.split(None, 2)
+                if len(fields) < 3:
+                    sys.exit(f"mutants: {os.path.relpath(EQUIVALENCES, ROOT)} needs a row, a proof "
+                             f"and a reason on each line: {line}")
+                proofs[fields[0]] = fields[1]
+    return proofs
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -228,7 +250,8 @@ def run_row(row):
         return row["id"], "does not build", time.time() - start
 
     cmd = [sys.executable, "scripts/run_tests.py", "--only", row["test"]]
-    env = dict(os.environ, KL_JOBS="2")
+    # Coverage is not read from a mutant run, so build without it
+    env = dict(os.environ, KL_JOBS="2", KL_COVERAGE="0")
     result = subprocess.run(cmd, cwd=tree, capture_output=True, text=True, env=env)
     output = result.stdout + result.stderr
     with open(os.path.join(WORK, f"{row['id']}.log"), "w", encoding="utf-8") as handle:
@@ -252,13 +275,105 @@ def run_row(row):
     return row["id"], "killed" if killed else "survived", time.time() - start
 
 
-def run(ci_only, block=None):
+def proof_config(proof):
+    for kind in ("eqy", "sby"):
+        path = os.path.join(PROOFS, f"{proof}.{kind}")
+        if os.path.exists(path):
+            return path, kind
+    return None, None
+
+
+def run_proof_tool(cmd, cwd):
+    # Run in its own session, so that a time-out also ends the solvers below
+    env = dict(os.environ, TMPDIR="/tmp")
+    process = subprocess.Popen(cmd, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=PROOF_TIMEOUT)
+        return output, process.returncode, False
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        try:
+            output, _ = process.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+        return output or "", None, True
+
+
+def prove_row(row, proof):
+    work = os.path.join(PROOF_WORK, row["id"])
+    log_path = os.path.join(PROOF_WORK, f"{row['id']}.log")
+    start = time.time()
+
+    # Lay out the product as rtl/ and the mutated copy as mutant/rtl/
+    shutil.rmtree(work, ignore_errors=True)
+    mutant = os.path.join(work, "mutant")
+    for item in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, item), os.path.join(work, item))
+        shutil.copytree(os.path.join(ROOT, item), os.path.join(mutant, item))
+    if not apply(row, mutant):
+        return row["id"], "line gone", 0.0
+
+    block = BLOCKS[block_of(row["unit"])]
+    slang = subprocess.run(["slang", "-Irtl", "--top", block["top"]] + block["files"],
+                           cwd=mutant, capture_output=True, text=True)
+    if slang.returncode != 0:
+        with open(log_path, "w", encoding="utf-8") as handle:
+            handle.write(slang.stdout + slang.stderr)
+        return row["id"], "does not build", time.time() - start
+
+    # Rename the mutated module, so that a miter can hold both copies
+    with open(os.path.join(mutant, row["file"]), encoding="utf-8") as handle:
+        text = handle.read()
+    text = re.sub(r"^(\s*module\s+)(\w+)", r"\g<1>\g<2>_mutant", text, flags=re.M)
+    base = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(mutant, f"{base}_mutant.sv"), "w", encoding="utf-8") as handle:
+        handle.write(text)
+
+    config, kind = proof_config(proof)
+    if not config:
+        return row["id"], f"not proved (no proof {proof})", time.time() - start
+    for entry in os.listdir(PROOFS):
+        shutil.copy(os.path.join(PROOFS, entry), work)
+    name = os.path.basename(config)
+    cmd = ["eqy" if kind == "eqy" else "sby", "-f", "-j", "2", name]
+    try:
+        output, returncode, timed_out = run_proof_tool(cmd, work)
+    except OSError as exc:
+        output, returncode, timed_out = f"cannot run {cmd[0]}: {exc}\n", None, False
+    with open(log_path, "w", encoding="utf-8") as handle:
+        handle.write(output)
+
+    # Pass only when every task reports PASS and the tool exits cleanly
+    with open(config, encoding="utf-8") as handle:
+        tasks = re.search(r"^\[tasks\]\n((?:[ \t]*\w+[ \t]*\n)+)", handle.read(), re.M)
+    expected = len(tasks.group(1).split()) if tasks else 1
+    done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+    if timed_out:
+        status = "time-out"
+    elif not done:
+        status = "error"
+    elif any(s != "PASS" for s in done):
+        status = next(s for s in done if s != "PASS").lower()
+    elif len(done) < expected or returncode != 0:
+        status = "error"
+    elif kind == "eqy" and "Successfully proved designs equivalent" not in output:
+        status = "error"
+    else:
+        return row["id"], "proved equivalent", time.time() - start
+    return row["id"], f"not proved ({status})", time.time() - start
+
+
+def run(ci_only, block=None, only=None):
     rows = read_table()
     if not rows:
         log("no mutant table, so the mutant run fails")
         return 1
     if block:
         rows = [r for r in rows if block_of(r["unit"]) == block]
+    if only:
+        rows = [r for r in rows if r["id"] in only]
     if ci_only:
         enabled = set()
         if os.path.exists(CI_UNITS):
@@ -269,10 +384,18 @@ def run(ci_only, block=None):
         if not rows:
             log("no unit has joined the mutant run yet")
             return 0
+    proofs = read_equivalences()
+
+    # Prove a listed row equivalent instead of running its test
+    def run_one(row):
+        if row["id"] in proofs:
+            return prove_row(row, proofs[row["id"]])
+        return run_row(row)
+
     workers = max(1, (os.cpu_count() or 2) // 2)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for mutant, outcome, seconds in pool.map(run_row, rows):
+        for mutant, outcome, seconds in pool.map(run_one, rows):
             log(f"{mutant}: {outcome} ({seconds:.0f} s)")
             results.append((mutant, outcome))
     waived = read_waivers(read_table())
@@ -280,14 +403,17 @@ def run(ci_only, block=None):
         if outcome == "survived" and mutant in waived:
             log(f"{mutant}: survivor waived, {waived[mutant]}")
     results = [(m, "waived" if o == "survived" and m in waived else o) for m, o in results]
-    killed = sum(1 for _, o in results if o in ("killed", "waived"))
+    counted = ("killed", "waived", "proved equivalent")
+    killed = sum(1 for _, o in results if o in counted)
+    proved = sum(1 for _, o in results if o == "proved equivalent")
     excluded = [m for m, o in results if o in ("does not build", "line gone")]
-    survived = [m for m, o in results if o not in ("killed", "waived", "does not build", "line gone")]
+    survived = [m for m, o in results if o not in counted + ("does not build", "line gone")]
     for mutant in excluded:
         log(f"left out of the count, does not build or its line is gone: {mutant}")
     for mutant in survived:
         log(f"not killed: {mutant}")
-    print(f"mutants: {killed} killed or waived, {len(survived)} survived, {len(excluded)} left out")
+    print(f"mutants: {killed} killed or waived ({proved} proved equivalent), "
+          f"{len(survived)} survived, {len(excluded)} left out")
     return 0 if not survived else 1
 
 
@@ -297,10 +423,13 @@ def main():
     parser.add_argument("--ci", action="store_true", help="only the units listed for CI")
     parser.add_argument("--block", choices=sorted(BLOCKS),
                         help="block whose rows a draw adds (lbist by default), or whose rows a run takes")
+    parser.add_argument("--only", metavar="IDS",
+                        help="comma-separated rows that a run takes, for example M43,M62")
     args = parser.parse_args()
     if args.action == "draw":
         return draw(args.block or "lbist")
-    return run(args.ci, args.block)
+    only = set(args.only.split(",")) if args.only else None
+    return run(args.ci, args.block, only)
 
 
 if __name__ == "__main__":
