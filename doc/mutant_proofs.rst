@@ -11,8 +11,8 @@ proof in place of the row's test. It copies the RTL to
 writes the mutated module once more with the suffix ``_mutant`` so that a
 miter can hold both copies, and starts eqy or sby there on two cores. A row
 whose proof passes is reported as "proved equivalent" and counted with the
-killed rows. A proof that fails, stops with an error, runs past its 900 s
-limit or ends undecided is reported as "not proved" and fails the run, even
+killed rows. A proof that fails, stops with an error, runs past its limit
+(1,500 s in sby and 1,800 s for the whole row) or ends undecided is reported as "not proved" and fails the run, even
 for a waived row.
 
 To run only these rows, use::
@@ -71,7 +71,9 @@ includes both clock phases, and abc pdr proves the miters unbounded.
      - 30 s
 
 The run times were taken on two cores, and the pdr times vary from run to
-run.
+run. On a machine loaded with two layouts beside the CI run, the ``ctrl``
+task of M58 used 144 s of processor time in 600 s of wall time, so the proofs
+start ahead of the tests in a mutant run.
 
 M58 is not equivalent at the controller ports, because ``repair_done_o`` is
 high in reset and until the first rising edge after the release. Its proof is

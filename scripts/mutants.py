@@ -22,7 +22,7 @@ WORK = os.path.join(ROOT, "build", "mutants")
 EQUIVALENCES = os.path.join(ROOT, "dv", "tests", "cases", "mutant_equivalences.list")
 PROOFS = os.path.join(ROOT, "formal", "mutant_eq")
 PROOF_WORK = os.path.join(ROOT, "build", "mutant_eq")
-PROOF_TIMEOUT = 900
+PROOF_TIMEOUT = 1800
 # Each block draws its own 30 rows across its own units
 BLOCKS = {
     "lbist": {
@@ -385,6 +385,9 @@ def run(ci_only, block=None, only=None):
             log("no unit has joined the mutant run yet")
             return 0
     proofs = read_equivalences()
+
+    # Start the proofs first, because a pdr run slows down most on a loaded machine
+    rows = sorted(rows, key=lambda row: row["id"] not in proofs)
 
     # Prove a listed row equivalent instead of running its test
     def run_one(row):

@@ -19,6 +19,9 @@ MBIST_REGRESSION = [os.path.join(ROOT, "dv", "tests", "cases", name)
                     for name in ("mbist_regression.list", "mbist_repair.list")]
 KNOWN = os.path.join(ROOT, "dv", "tests", "cases", "known_failures.list")
 TEST_TIMEOUT = 1500
+# The capture count faults build a whole LBIST testbench of their own, which
+# takes most of the usual limit on a loaded machine
+LONG_TIMEOUTS = {"unit_bfm_faults": 3600}
 
 
 def log(msg):
@@ -96,13 +99,13 @@ def run_one(kind, name, cmd, log_path):
     start = time.time()
     try:
         result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
-                                timeout=TEST_TIMEOUT)
+                                timeout=LONG_TIMEOUTS.get(name, TEST_TIMEOUT))
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as exc:
         output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) \
             else (exc.stdout or "")
-        output += f"\nrun_tests: wall-clock limit of {TEST_TIMEOUT} s reached\n"
+        output += f"\nrun_tests: wall-clock limit of {LONG_TIMEOUTS.get(name, TEST_TIMEOUT)} s reached\n"
         code = -1
     with open(log_path, "w", encoding="utf-8") as handle:
         handle.write(output)

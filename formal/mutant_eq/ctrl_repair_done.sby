@@ -8,7 +8,7 @@ regs
 [options]
 mode prove
 multiclock on
-timeout 600
+timeout 1500
 
 [engines]
 abc pdr

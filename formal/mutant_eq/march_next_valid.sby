@@ -1,7 +1,7 @@
 [options]
 mode prove
 multiclock on
-timeout 600
+timeout 1500
 
 [engines]
 abc pdr
