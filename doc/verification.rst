@@ -1111,8 +1111,15 @@ lookups fold to constants. Without it the loop runs on every shift and takes
 a third of the key-on run. The sample circuit holds its state while a test
 uses the ring chains, because nothing reads it then.
 
-The last run of ``.ci/run`` on a clean clone, with an empty HOME and
-nothing else on the 8 cores, passed in 1,552 s (25.9 minutes). An earlier
+The run of ``.ci/run`` for release 1.1, with both blocks, all 60 mutant
+rows and a layout on 4 of the 8 cores, passed in 2,664 s: lint 262 s, elab
+18 s, formal 401 s, mutants-ci 2,583 s and test 2,658 s side by side, then
+coverage 3 s. A mutant run builds its testbench without coverage, and the
+equivalence proofs of ``dv/tests/cases/mutant_equivalences.list`` start
+first. The figures below are those of the LBIST block alone in release 1.0.
+
+The last run of ``.ci/run`` on a clean clone for release 1.0, with an empty
+HOME and nothing else on the 8 cores, passed in 1,552 s (25.9 minutes). An earlier
 run on the same commit but for two fixes in the coverage report took 1,902 s
 while a layout ran beside it, and failed only in ``make coverage``, on the
 two report bugs since fixed.

@@ -4,12 +4,14 @@ Konya-LBIST is the design-for-test IP of an automotive SoC with eight core
 partitions. It holds two blocks, each usable on its own, written in
 SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz (TCK):
 
-- The LBIST block (`kl_top`), release 1.0 (ID register 0x4B4C0100): an
+- The LBIST block (`kl_top`), release 1.1 (ID register 0x4B4C0101): an
   at-speed logic BIST and seed-compression controller for one core partition
-  of up to 400 scan chains of 512 flops.
-- The memory BIST block (`kl_mbist`), version 0.1 in work (ID register
-  0x4B4D0001): a March-based memory BIST controller with built-in redundancy
-  analysis and repair for ASAP7 SRAM macros.
+  of up to 400 scan chains of 512 flops. Release 1.1 takes the write data of
+  its three macros from falling-edge registers for hold at BC and is
+  otherwise release 1.0.
+- The memory BIST block (`kl_mbist`), release 1.1 (ID register 0x4B4D0101),
+  its first release: a March-based memory BIST controller with built-in
+  redundancy analysis and repair for ASAP7 SRAM macros.
 
 ## LBIST block
 
@@ -212,11 +214,11 @@ customer's figures.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | under 12,000 | 11,443 | `make synth-lbist` |
-| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +402.1 ps | `make synth-lbist` |
-| Worst hold slack at the fast corner (BC), floorplan | not negative | +14.2 ps | `make synth-lbist` |
-| Layout of the release RTL: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | not met: 0 unrouted nets, 0 DRC violations, setup +28.3 ps (WC), hold -3.3 ps (BC, see known issues), clock-gate enables +28.3 / +114.0 ps, the same in both modes | `make pnr-lbist` |
-| Layout of an earlier commit of this release | as above | passed: setup +90.1 ps (WC), hold +13.5 ps (BC), clock-gate enables +90.1 / +114.9 ps | `make pnr-lbist` |
+| Cells without macros, flat synthesis | under 12,000 | 11,895 | `make synth-lbist` |
+| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +440.6 ps | `make synth-lbist` |
+| Worst hold slack at the fast corner (BC), floorplan | not negative | +7.8 ps | `make synth-lbist` |
+| Layout of release 1.1: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.5 ps (WC), hold +9.1 ps functional and +26.1 ps scan (BC), clock-gate enables +51.5 / +120.1 ps | `make pnr-lbist` |
+| Layout of release 1.0 | as above | not met: setup +28.3 ps (WC), hold -3.3 ps (BC) into the seed macro's write data, fixed in 1.1 | `make pnr-lbist` |
 | Cycles between patterns, L = 1, full rate, single capture / pair | L + 4 = 5 | 4 / 5 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, full rate, single / pair | 12 | 11 / 12 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, half rate, single / pair | 2 (L + 4) = 24 | 21 / 22 | `make test` (measure_pattern_cost) |
@@ -238,16 +240,16 @@ included, so the sum is above the flat figure):
 
 | Unit | Cells |
 |---|---|
-| kl_regs | 2,971 |
-| kl_xmask | 2,615 |
-| kl_prpg | 2,050 |
+| kl_regs | 2,995 |
+| kl_xmask | 2,871 |
+| kl_prpg | 2,114 |
 | kl_sig | 1,506 |
 | kl_seq | 1,164 |
-| kl_diag | 861 |
+| kl_diag | 925 |
 | kl_input_stage | 461 |
 | kl_part | 395 |
 | two kl_rst_sync | 12 |
-| Sum, hierarchical | 12,035 |
+| Sum, hierarchical | 12,443 |
 
 The flat run is the instance figure. `make synth-lbist` takes about 8
 minutes. The GLFSR update takes 288 two-input XORs with the chosen feedback
@@ -261,24 +263,25 @@ bind every block and those of its specification.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | planned about 10,000 | 24,385 (see known issues) | `make synth-mbist` |
-| Worst setup slack at WC, 425 MHz, floorplan, flat / hierarchical | not negative | +131.7 ps / +300.4 ps | `make synth-mbist` |
-| Worst hold slack at BC, floorplan, flat | not negative | +17.8 ps | `make synth-mbist` |
+| Cells without macros, flat synthesis | planned about 10,000 | 23,805 (see known issues) | `make synth-mbist` |
+| Worst setup slack at WC, 425 MHz, floorplan, flat / hierarchical | not negative | +239.9 ps / +236.6 ps | `make synth-mbist` |
+| Worst hold slack at BC, floorplan, flat | not negative | +17.7 ps | `make synth-mbist` |
 | Overhead of a pass, clean runs of every built-in program on every memory alone and on all three | at most 16 cycles, exactly as specified | 6 cycles a pass and 2 for the run start, every pass exactly as the formula | `make test` (builtin_mats_plus, builtin_march_cm, builtin_march_ss, builtin_retention) |
 | Overhead of a raw test followed by a repair load, without and with a following pass | 8 and 10 cycles | 8 and 10, as specified | `make test` (repair_no_verify) |
 | Random fault sets judged by the exhaustive solver: 2/2, 2/0 and 1/2 spares | at least 300 each, every verdict equal | 306, 302 and 305 judged, all equal, every solution valid, verify and functional sweep clean | `make test` (repair_random) |
-| Top-level tests | all pass | 67 runs of 56 tests pass | `make test` |
+| Top-level tests | all pass | 75 runs of 64 tests pass | `make test` |
 | RTL line / branch coverage, whole regression | at least 90% each | 100% / 99.6% (169 of 169, 275 of 276, 11 points excluded with their reasons) | `make coverage` |
-| Test plan cover points hit | all | 57 of 57 (and 24 of 26 RTL cover properties) | `make coverage` |
+| Test plan cover points hit | all | 57 of 57 (and 25 of 26 RTL cover properties) | `make coverage` |
 | Formal proofs at small sizes | all pass | 5 of 5 pass, all unbounded (`mbist_bira` and `mbist_march` by induction at depth 2) | `make formal` |
-| Mutants, 30 rows | at most 2 waived | 24 killed, 2 waived (M43, M44), 4 survive (M50, M58, M61, M62, see known issues) | `make mutants` |
+| Mutants, 30 rows | at most 2 waived | 25 killed, 4 proved equivalent (M43, M50, M58, M62), 1 waived (M44) | `make mutants-ci` |
 | Gate-level test on the flat netlist / reset from X | pass | repair_cell_row TEST PASSED / 57 of 57 checks | `make gls` |
+| Layout: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.7 ps (WC), hold +23.0 ps (BC), clock-gate enables +310.8 / +200.9 ps, the same in both modes (RTL before the ID change, see known issues) | `make pnr-mbist` |
 
 Both blocks share one CI run:
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Clean-clone CI of both blocks, empty HOME, 8 cores shared with a layout | about 30 minutes | 39.2 minutes (2,350 s), passed | `.ci/run` |
+| Clean-clone CI of both blocks, empty HOME, 8 cores shared with a layout | about 30 minutes | 44.4 minutes (2,664 s), passed | `.ci/run` |
 
 Per-unit cells from the hierarchical run of `make synth-mbist` (port buffers
 included):
@@ -286,14 +289,14 @@ included):
 | Unit | Cells |
 |---|---|
 | kl_mbist_collar, memory 2 (64 x 254) | 10,376 |
-| kl_mbist_regs | 5,293 |
+| kl_mbist_regs | 5,320 |
 | kl_mbist_bira | 4,464 |
 | kl_mbist_collar, memory 0 (256 x 32) | 2,165 |
 | kl_mbist_collar, memory 1 (2048 x 39) | 1,741 |
 | kl_mbist_march | 1,612 |
 | kl_mbist_ctrl | 1,155 |
 | two kl_rst_sync and the top level | 65 |
-| Sum, hierarchical | 26,871 |
+| Sum, hierarchical | 26,898 |
 
 ## Known issues
 
@@ -303,36 +306,36 @@ None of them is a known data corruption or hang in either block.
 ### LBIST block
 
 
-- The layout of the release RTL (`make pnr-lbist`) misses hold by 3.3 ps.
-  Every net is routed and the router reports no DRC violation. Worst setup
-  slack is +28.3 ps at WC. Worst hold slack is -3.3 ps at BC, on three paths
-  from the byte registers of kl_prpg into the write data of the seed macro,
-  whose library asks for 50 ps of hold, and it is the same in functional and
-  scan mode. The static test enable is now timed in each mode by case
-  analysis (the earlier +20.5 ps path through the reset synchronizer bypass
-  is gone). The RTL fix for the macro's write data is not made yet. Detailed
-  routing took 2 hours on 4 cores of a machine shared with other builds. An
-  earlier commit of this release (before the test enable of the clock gates,
-  the reset synchronizer bypass, the kl_part exit timer, the crossing rule
-  after a core reset, the run-end input of kl_diag and the asynchronous
-  reset of the PRPG state) passed its layout with +90.1 ps setup and +13.5 ps
-  hold.
+- The layout of release 1.0 missed hold by 3.3 ps at BC, on three paths
+  from the byte registers of kl_prpg through one AND-OR cell into the write
+  data of the seed macro, whose library asks for 50 ps of hold against a
+  clock that arrives about 35 ps after the flops' clock. The golden and mask
+  macros had the same structure at +2.2 and +5.0 ps. Release 1.1 takes the
+  write data of all three macros from falling-edge registers, and its layout
+  passes. Its worst BC hold slack in functional mode, +9.1 ps, is now on
+  the path from the GLFSR of kl_sig to the last-signature register of
+  kl_diag, whose gated clock arrives about 34 ps later. In that release 1.0 layout the next weakest macro pins were
+  the golden macro's we_in, ce_in and addr_in at +10.5 to +13.6 ps, and the
+  kl_xmask shadow-to-active mask registers were at +8.9 ps. Detailed routing
+  took 2.5 hours on 4 cores of a machine shared with other builds.
 - The RTL cover property OverrunSetOnCapture_C in kl_tdr (a drop and the
   capture that clears OVERRUN on the same TCK edge) is not hit by any test.
 - The first layout stopped in clock tree synthesis with 941 hold violations
   from the input ports (design review row LR-1). The falling-edge input stage
   fixed it, and the second layout passed.
 - The flat cell count moves with small RTL changes, because the mapping of
-  the XOR trees changes. It is 11,443 on this release, but an intermediate
-  commit of the same round gave 12,682, over the target, so the margin is
-  thin.
+  the XOR trees changes. It is 11,895 on release 1.1 (11,443 on 1.0, before
+  the 384 falling-edge write-data flops), and an intermediate commit of
+  release 1.0 gave 12,682, over the target, so the margin is thin.
 - The clean-clone CI run of both blocks (`.ci/run`, empty HOME, 8 cores
-  shared with a layout of the memory BIST block) took 39.2 minutes against
-  the aim of about 30: lint 208 s, elab 11 s, formal 530 s and mutants
-  1,979 s beside a regression of 2,344 s, then coverage 3 s. The regression
-  is bounded by the build of the LBIST testbench (1,211 s here, most of it
-  one large C++ file) and its key-on run. The LBIST block alone took 25.9
-  minutes in its release run.
+  shared with the layout of the LBIST block on 4 of them) took 44.4 minutes
+  against the aim of about 30: lint 262 s, elab 18 s, formal 401 s and
+  mutants 2,583 s beside a regression of 2,658 s, then coverage 3 s. The
+  regression is bounded by the build of the LBIST testbench (most of it one
+  large C++ file) and its key-on run, and the capture count faults build a
+  second LBIST testbench, so they have a wall-time limit of 3,600 s instead
+  of 1,500 s. The mutant run now holds all 60 rows of both blocks. The LBIST
+  block alone took 25.9 minutes in its release 1.0 run.
 - The crossing proof (`cdc`) is bounded at 58 steps, which covers the first
   command and seed after two core resets but not a second one. It assumes
   at least two core clock edges per TCK cycle (the specification requires
@@ -378,33 +381,34 @@ None of them is a known data corruption or hang in either block.
 
 ### Memory BIST block
 
-- The block is feature complete but not yet released, and it has no routed
-  layout yet. A first `make pnr-mbist` passed placement, clock tree
-  synthesis (no setup or hold violation to repair) and global routing with a
-  worst setup slack of +24.7 ps at WC, on the recovery path from the BIST
-  reset synchronizer to a falling-edge input flop of the registers. Its
-  detailed routing was still running when these results were written down,
-  so the block has no DRC count or sign-off timing of its own.
-- The flat synthesis gives 24,385 cells against the architecture's budget
-  of about 10,000. The collar of memory 2 alone takes 10,376 (its 254-bit falling-edge
+- The routed layout (`make pnr-mbist`) was made of the RTL before the ID
+  register changed from 0x4B4D0001 to 0x4B4D0101, which is the only RTL
+  difference from this release. Its detailed routing took 2.1 hours on 4
+  cores of a machine shared with other builds, and its flat synthesis gave
+  24,385 cells, not the 23,805 of this release's `make synth-mbist`. The
+  routed design has 25,737 cells without fill and tap cells at 22.7 %
+  utilization of the fixed 196 um core, which the 2048 x 39 macro's height
+  sets.
+- The flat synthesis gives 23,805 cells against the architecture's budget
+  of about 10,000 (24,385 before the ID change of release 1.1, so the count
+  moves by a few hundred cells between runs of nearly the same RTL). The collar of memory 2 alone takes 10,376 (its 254-bit falling-edge
   input stage, the spare row, a comparator per column for each of the two
   removed columns, and the compare and extraction over 256 columns), the
-  registers 5,293 and the analysis 4,464. No path fails at the floorplan.
-- Four mutants survive and are not proved equivalent with eqy or mcy: M50
-  and M58 in kl_mbist_ctrl and M62 in kl_mbist_march change the reset value
-  of a flop that is loaded again before any use, and M61 in kl_mbist_march
-  breaks a branch for configurations that the registers refuse. The block's
-  two waivers are taken by M43 and M44 in the collar, so the rows of
-  kl_mbist_ctrl and kl_mbist_march are left out of `make mutants-ci` and run
-  only in `make mutants`.
+  registers 5,320 and the analysis 4,464. No path fails at the floorplan.
+- Four mutants (M43, M50, M58 and M62) survive every test and are proved
+  equivalent instead (doc/mutant_proofs.rst). The proof of M58 has two
+  parts, one at the controller's ports and one at the registers' ports, and
+  joining them into a statement about the top's ports is reasoning, not a
+  run. M44 is waived with its reason.
 - The faulty macro models and the reference model share the fault
   functions of one package, so a wrong fault behaviour cannot show as a
   mismatch between them. Only the model self-test's hand-worked cases check
   the fault kinds.
-- No top-level test reads STATUS.STEP in the analysis, repair load or verify
-  step, saturates FAIL_COUNT (the analysis unit bench does), runs a
-  configuration other than the reference one (the collar unit bench runs six
-  geometries), or uses TIMEOUT above 1,024 or PAUSE_CYCLES above 4,096.
+- No top-level test runs a configuration other than the reference one (the
+  collar unit bench runs six geometries). The analysis step shows in
+  STATUS.STEP for one cycle only, so software polling STATUS will usually
+  miss it, and PAUSE_CYCLES of 0xFFFFFFFF is watched for 1,100,000 cycles and
+  then aborted, not run to its end.
 - Whether the records of the last four operations before an abort are
   counted is left open by the specification, and no test looks at it.
 - The shared APB BFM's 200 ps drive delay rounds to zero under the memory
@@ -412,9 +416,10 @@ None of them is a known data corruption or hang in either block.
   block samples on the falling edge, so no result changes.
 - Icarus cannot compile the fault package, so the reset from X in `make gls`
   runs the netlist with the plain macro models of dv/models.
-- The RTL cover properties AbortAtStart_C and StopInPause_C of
-  kl_mbist_march, and the branch that ends a pass at its start (an empty
-  program, no background, or an abort in the start cycle), are not reached at
-  the top level, because the registers refuse those configurations and the
-  controller never aborts in that cycle.
+- The RTL cover property AbortAtStart_C of kl_mbist_march, and the branch
+  that ends a pass at its start (an empty program, no background, or an
+  abort in the start cycle), are not reached at the top level, because the
+  registers refuse those configurations and the controller never aborts in
+  that cycle. `abort_pass_start` sweeps an APB abort over every cycle around
+  each pass start and still does not reach it.
 
