@@ -1188,3 +1188,5 @@ Where requests meet
      - The capture shows OVERRUN = 1 and the flag stays set
 
 .. include:: mbist_interface.rst
+
+.. include:: ssn_interface.rst

@@ -1,0 +1,137 @@
+Streaming-scan network unit interfaces
+======================================
+
+kl_ssn is three units joined in ``kl_ssn_top``: the host, one node per LBIST
+instance, and the TDR engine inside each node. ``kl_ssn_top`` holds the
+reset synchronizers and the ring wiring. Types come from ``kl_ssn_pkg``. This
+page gives the signals between the units and the timing that each side may
+rely on. The behaviour at the ports is in the streaming-scan network
+interface specification.
+
+Every unit runs on ``tck_i``. The host, the nodes and the engines take the
+network reset ``rst_ni`` released through ``kl_rst_sync``. The flops that
+drive an instance's TDR port and the port select also take ``tdr_rst_n``, a
+synchronous reset made in ``kl_ssn_top`` by passing ``rst_ni`` through a
+``kl_sync`` whose own reset is tied off, so it is asserted and released on
+edges of ``tck_i``. ``test_en_i`` bypasses both.
+
+A signal *registered at edge k* is high in cycle *k*, the cycle that begins
+at edge *k*. A *pulse* is high for one cycle.
+
+Ring
+----
+
+Each unit drives the ring word of its output from a flop
+(``kl_ssn_word_t``, 16 data bits and the first bit) and reads the word at its
+input, which is the previous unit's flop. The host's ``ring_o`` feeds node 0,
+node *k* feeds node *k* + 1, and node *N* - 1 feeds the host's ``ring_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Ports besides ``tck_i``, ``rst_ni``
+   * - ``kl_ssn_host``
+     - ``NumNodes`` (1 to 8), ``NodeGroups`` (group of each node)
+     - ``src_valid_i``, ``src_first_i``, ``src_data_i``, ``src_ready_o``,
+       ``sink_valid_o``, ``sink_first_o``, ``sink_data_o``, ``err_o``,
+       ``ring_o``, ``ring_i``
+   * - ``kl_ssn_node``
+     - ``NodeIndex``, ``NodeGroup``
+     - ``tdr_rst_ni``, ``ssn_en_i``, ``ring_i``, ``ring_o``, ``chip_i``
+       (``kl_ssn_tdr_port_t``, the chip TAP side with this instance's
+       selects), ``inst_o`` (``kl_ssn_tdr_port_t``), ``inst_tdo_i``
+   * - ``kl_ssn_tdr``
+     - none
+     - see below
+
+The host may split its source assembly into a unit of its own,
+``kl_ssn_host_src``. ``chip_tdo_o`` is a wire from ``inst_tdo_i`` in
+``kl_ssn_top``.
+
+Node and TDR engine
+-------------------
+
+The node keeps the seed buffer, the command register, the arrival order, the
+response register, the credits to return and the settings. It gives the
+engine one job at a time and receives the engine's responses. CONFIG and
+FLUSH never reach the engine: the node asks the engine to stop at its next
+boundary with ``hold_i``, waits for ``idle_o`` and does the work itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir at engine
+     - Meaning
+   * - ``job_valid_i``, ``job_i`` (``kl_ssn_job_t``)
+     - in
+     - The next seed (the oldest seed not yet updated) or the next WRITE,
+       READ or COLLECT, in arrival order. Held stable until the engine
+       consumes it with ``seed_update_o``, ``seed_free_o`` or
+       ``cmd_start_o``, and changed otherwise only while ``idle_o`` is high
+   * - ``seed_update_o``
+     - out
+     - Pulse at the Update-DR of the presented seed. The node marks it
+       updated and presents the next job
+   * - ``seed_free_o``
+     - out
+     - Pulse: the oldest seed the node holds has left. That is the updated
+       seed after its confirmation (delivered, lost or timed out), or, when
+       no seed is updated, the presented seed after its timeout. The node
+       frees its entry and owes one credit more
+   * - ``cmd_start_o``
+     - out
+     - Pulse: the engine took the presented command
+   * - ``cmd_done_o``
+     - out
+     - Pulse: the engine handed over the last response of its command. The
+       node frees the command register
+   * - ``rsp_valid_o``, ``rsp_o`` (``kl_ssn_rsp_t``), ``rsp_ready_i``
+     - out, out, in
+     - A response moves on an edge with both high. The engine makes RESULT,
+       SIGNATURE and its seed ERRORs (SEED_LOST, SEED_TIMEOUT with the
+       seed's sequence number) and starts no transfer while one waits
+   * - ``hold_i``
+     - in
+     - Stop at the next boundary: complete the transfer in progress,
+       confirm an updated seed, take no job
+   * - ``idle_o``
+     - out
+     - No transfer in progress, no seed updated and unconfirmed, no command
+       taken, no response waiting
+   * - ``ssn_en_i``
+     - in
+     - Network on. The engine hands the port over and takes it back only
+       while it is at a boundary as for ``idle_o``
+   * - ``wait_limit_i``, ``gap_i``
+     - in
+     - Node settings. They change only while ``idle_o`` is high
+   * - ``chip_i``, ``inst_o``, ``inst_tdo_i``
+     - in, out, in
+     - The instance's port. ``inst_o`` is ``chip_i`` while the chip TAP has
+       the port, and the engine's flops otherwise
+   * - ``tdr_rst_ni``
+     - in
+     - Synchronous reset of the port flops and the port select
+
+The engine presents a response in the cycle after the capture bits that
+decide it have been sampled. It raises ``seed_free_o`` in the cycle in which
+its response for that seed, if any, is presented, and ``seed_update_o`` on
+the update edge. The two never fall in one cycle.
+
+The node's ``rsp_ready_i`` is high while its response register is empty and
+no CONFIG or FLUSH of its own is writing it. A response the node takes at
+edge *k* can fill a slot whose header reaches the node's input in cycle *k*
+or later.
+
+Host
+----
+
+The host is one unit, optionally with its source assembly split off. Its
+scheduler decides in the cycle of word 5 of the slot on the ring output and
+reads the counters from flops. The tail writes the same counters from its
+input word in the same cycle. Both changes of one counter on one edge apply.
+The owed count of a node never goes below zero and the credit count never
+above two, which assertions check.
