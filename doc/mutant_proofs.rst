@@ -12,8 +12,9 @@ writes the mutated module once more with the suffix ``_mutant`` so that a
 miter can hold both copies, and starts eqy or sby there on two cores. A row
 whose proof passes is reported as "proved equivalent" and counted with the
 killed rows. A proof that fails, stops with an error, runs past its limit
-(1,500 s in sby and 1,800 s for the whole row) or ends undecided is reported as "not proved" and fails the run, even
-for a waived row.
+or ends undecided is reported as "not proved" and fails the run, even for a
+waived row. The limit is 600 s in sby for M58, 1,500 s in sby for the other
+sby proofs and 1,800 s for the whole row.
 
 To run only these rows, use::
 
@@ -28,7 +29,9 @@ including the clock (``multiclock on``) and the reset, so the reset can be
 asserted and released in either clock phase. Both copies are held in reset
 until the first rising edge, and a flop without reset starts from any value
 in each copy. The outputs are compared at every step of the model, which
-includes both clock phases, and abc pdr proves the miters unbounded.
+includes both clock phases. abc pdr proves the miters of M50 and M62
+unbounded. The M58 miters also compare the registers of the two copies, and
+k-induction proves them unbounded (see below).
 
 .. list-table::
    :header-rows: 1
@@ -56,13 +59,15 @@ includes both clock phases, and abc pdr proves the miters unbounded.
    * - M58
      - ``kl_mbist_ctrl`` and ``kl_mbist_regs`` (``kl_eq_mbist_ctrl``,
        ``kl_eq_mbist_regs``)
-     - sby, abc pdr, tasks ``ctrl`` and ``regs``
-     - ``ctrl``: every output but ``repair_done_o`` is equal at every step,
-       and ``repair_done_o`` from the first rising edge after the reset
-       release. ``regs``: two product copies whose ``repair_done_i`` may
-       differ only until that edge give equal outputs at every step.
-     - Unbounded
-     - 180 to 200 s
+     - sby, smtbmc with bitwuzla, tasks ``ctrl`` and ``regs``
+     - ``ctrl``: every output and register but ``repair_done_o`` and
+       ``repair_done_q`` is equal at every step, and those two from the first
+       rising edge after the reset release. ``regs``: two product copies
+       whose ``repair_done_i`` may differ only until that edge have equal
+       outputs and registers at every step (the APB data flops from the
+       first falling edge), and ``repair_wait_q`` is low until that edge.
+     - Unbounded, by k-induction of depth 1
+     - 12 to 17 s
    * - M62
      - ``kl_mbist_march`` (``kl_eq_mbist_march``)
      - sby, abc pdr
@@ -70,29 +75,75 @@ includes both clock phases, and abc pdr proves the miters unbounded.
      - Unbounded
      - 30 s
 
-The run times were taken on two cores, and the pdr times vary from run to
-run. On a machine loaded with two layouts beside the CI run, the ``ctrl``
-task of M58 used 144 s of processor time in 600 s of wall time, so the proofs
-start ahead of the tests in a mutant run.
+The run times were taken on two cores. The pdr times vary from run to run
+and grow on a loaded machine, so the proofs start ahead of the tests in a
+mutant run.
+
+The M58 proof makes a fixed number of solver calls, so its processor time
+stays between 18 and 22 s and only its wall time grows with the load. These
+runs of ``python3 scripts/mutants.py run --block mbist --only M58`` were
+pinned to two cores with ``taskset -c 0,1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load on the same two cores
+     - ``ctrl`` task
+     - ``regs`` task
+     - Row
+   * - No added load
+     - 2 to 4 s
+     - 11 to 15 s
+     - 12 to 17 s
+   * - Two to eight ``yes`` processes in the caller's session
+     - 6 to 7 s
+     - 19 to 20 s
+     - 21 to 22 s
+   * - Six ``yes`` processes, each in its own session
+     - 21 s
+     - 69 s
+     - 73 s
+
+The kernel shares the processors among sessions before it shares them among
+the processes of a session, and sby runs in its own session, so only busy
+processes in other sessions slow it down much. With six other sessions busy,
+the ``regs`` task had 18 s of processor time in 69 s of wall time. The two
+tasks run side by side, so the row takes about as long as the ``regs`` task.
 
 M58 is not equivalent at the controller ports, because ``repair_done_o`` is
 high in reset and until the first rising edge after the release. Its proof is
-therefore compositional. In ``kl_mbist_top`` the registers and the controller
-share the clock and the reset ``bist_rst_n``, and the registers are the only
-reader of ``repair_done_o``. The ``ctrl`` task shows that this is the only
-controller output that differs, and only before that edge. The ``regs`` task
-shows that the registers give the same outputs with such a
-``repair_done_i``, because their ``repair_wait_q`` cannot be set before the
-first rising edge. Every other unit sees the same inputs, so the ports of
-``kl_mbist_top`` are unchanged. If you widen the window of the ``regs`` task
-by one rising edge, it fails, because an APB repair write can then wait on
-``repair_done_i``.
+therefore compositional, and joining its two tasks is reasoning, not a run.
+In ``kl_mbist_top`` the registers and the controller share the clock and the
+reset ``bist_rst_n``, and the registers are the only reader of
+``repair_done_o``. The ``ctrl`` task shows that this is the only controller
+output that differs, and only before that edge. The ``regs`` task shows that
+the registers give the same outputs with such a ``repair_done_i``, because
+their ``repair_wait_q`` cannot be set before the first rising edge. Every
+other unit sees the same inputs, so the ports of ``kl_mbist_top`` are
+unchanged.
 
 M50 needs no such step. When the reset is released in the low clock phase,
 the first rising edge comes before the falling edge that reloads ``ack_q``,
 so ``ack_seen_q`` differs for one cycle. It is read only by the ``ack_drop``
 check, which also needs ``acquired_q``, and the controller cannot take the
 memories that early.
+
+The two tasks of M58 are proved by k-induction rather than pdr. The two copies
+of each miter are the same logic with the same inputs, so registers that are
+equal stay equal. The harnesses assert this register by register, which makes
+each miter 1-inductive: every state that meets all assertions at one step
+meets them at the next. The ``regs`` harness adds three assertions that the
+induction needs. The APB data flops (``pwrite_q``, ``word_addr_q`` and
+``pwdata_q``) have no reset, so they must be equal only after the first
+falling edge, and ``psel_q`` must be low until then. ``repair_wait_q`` must be
+low until the first rising edge after the release. The checker flops of the
+controller feed only assertions that ``KL_NO_ASSERT`` leaves out, so they are
+not in the model and are not compared.
+
+If you widen the window of the ``regs`` task by one rising edge, the
+induction step fails. A 12-step BMC of that harness with the output
+comparison alone finds outputs that differ at step 5, because an APB repair
+write can then wait on ``repair_done_i``.
 
 In the eqy run both designs clock the falling-edge input registers on the
 rising edge and turn the clock gates of the spare rows into enables, as
@@ -102,4 +153,10 @@ between the registers as it is, which is where M43 acts. The macros are
 black boxes, so their inputs are compared and their read data is shared.
 
 Paired with a killed row of the same unit (M60 for the March miter and M46
-for the collars), the proof fails, so the miters do compare the outputs.
+for the collars), the proof fails, so the miters do compare the outputs. The
+``ctrl`` task of M58 was paired with each of the killed controller rows M51 to
+M57, and none was proved. M51 fails in the base case with a difference at the
+controller outputs, and for the other six the induction step fails, which the
+mutant run reports as "not proved (unknown)". With M64 applied to
+``kl_mbist_regs``, so that both copies of the ``regs`` task carry it, that
+task fails in the base case, because ``repair_wait_q`` is then high in reset.

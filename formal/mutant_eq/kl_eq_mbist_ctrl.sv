@@ -1,10 +1,19 @@
 // Run controller mutant miter
 
+`define KL_EQ_CTRL_REGISTERS(copy) \
+  {copy.start_q, copy.ack_q, copy.start_seen_q, copy.start_prev_q, copy.ack_seen_q, \
+   copy.state_q, copy.timer_q, copy.busy_q, copy.ended_q, copy.done_q, copy.pass_q, \
+   copy.keyon_q, copy.run_ok_q, copy.acquired_q, copy.mem_req_q, copy.bist_sel_q, \
+   copy.remaining_q, copy.pass_start_q, copy.pass_repaired_q, copy.mem_q, copy.pass_geom_q, \
+   copy.march_abort_q, copy.stage_we_q, copy.stage_data_q, copy.commit_q, copy.repair_wait_q}
+
 module kl_eq_mbist_ctrl
   import kl_mbist_pkg::*;
 #(
     // Compare repair_done_o only from the first rising edge after the reset release
-    parameter bit RepairDoneAfterRelease = 1'b0
+    parameter bit RepairDoneAfterRelease = 1'b0,
+    // Also compare every register, so that the miter is proved by induction
+    parameter bit CompareRegisters = 1'b0
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -164,6 +173,14 @@ module kl_eq_mbist_ctrl
   always_comb begin
     assert (mutant_out == product_out
             && (mutant_repair_done == product_repair_done || (RepairDoneAfterRelease && !released_q)));
+  end
+
+  // Compare the registers
+  // repair_done_q is left out, because the output comparison above covers it.
+  if (CompareRegisters) begin : g_registers
+    always_comb begin
+      assert (`KL_EQ_CTRL_REGISTERS(u_mutant) == `KL_EQ_CTRL_REGISTERS(u_product));
+    end
   end
 
 endmodule

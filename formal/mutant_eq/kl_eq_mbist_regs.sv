@@ -1,5 +1,12 @@
 // Register block miter for repair_done_i around the reset
 
+`define KL_EQ_REGS_REGISTERS(copy) \
+  {copy.psel_q, copy.penable_q, copy.pready_q, copy.pslverr_q, copy.prdata_q, \
+   copy.repair_req_q, copy.repair_wait_q, copy.repair_mem_q, copy.repair_data_q, copy.cfg_q, \
+   copy.program_q, copy.irq_enable_q, copy.irq_status_q, copy.error_q, copy.result_q}
+
+`define KL_EQ_REGS_APB_DATA(copy) {copy.pwrite_q, copy.word_addr_q, copy.pwdata_q}
+
 module kl_eq_mbist_regs
   import kl_mbist_pkg::*;
 (
@@ -47,6 +54,7 @@ module kl_eq_mbist_regs
   logic      init_q = 1'b1;
   logic      dut_rst_n;
   logic      released_q;
+  logic      fell_q = 1'b0;
   logic      disturbed_repair_done;
   regs_out_t reference_out;
   regs_out_t disturbed_out;
@@ -65,6 +73,11 @@ module kl_eq_mbist_regs
     end else begin
       released_q <= 1'b1;
     end
+  end
+
+  // Mark the first falling edge
+  always_ff @(negedge clk_i) begin
+    fell_q <= 1'b1;
   end
 
   // Give the second copy any repair_done_i until that edge
@@ -149,6 +162,16 @@ module kl_eq_mbist_regs
   // Compare the outputs at every step
   always_comb begin
     assert (disturbed_out == reference_out);
+  end
+
+  // Compare the registers
+  // The APB data flops have no reset, so the copies may start them apart.
+  // The first falling edge loads both, and psel_q stays low until then.
+  always_comb begin
+    assert (`KL_EQ_REGS_REGISTERS(u_disturbed) == `KL_EQ_REGS_REGISTERS(u_reference));
+    assert (!fell_q || `KL_EQ_REGS_APB_DATA(u_disturbed) == `KL_EQ_REGS_APB_DATA(u_reference));
+    assert (fell_q || !u_reference.psel_q);
+    assert (released_q || !u_reference.repair_wait_q);
   end
 
 endmodule
