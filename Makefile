@@ -12,9 +12,11 @@ MBIST_RTL_F := rtl/kl_mbist_rtl.f
 MBIST_MODELS_F := dv/mbist/lint_models.f
 MBIST_MACROS := syn/fakeram7_shells.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
 MBIST_LINT := verilator --lint-only -Wall -Irtl --top-module kl_mbist_top rtl/kl_lint.vlt
+SSN_RTL_F := rtl/kl_ssn_rtl.f
+SSN_LINT := verilator --lint-only -Wall -Irtl --top-module kl_ssn_top rtl/kl_lint.vlt
 
-.PHONY: all ci lint test coverage elab formal synth synth-lbist synth-mbist pnr pnr-lbist pnr-mbist \
-  gls gls-mbist grade mutants mutants-ci tables format format-check clean
+.PHONY: all ci lint test coverage elab formal synth synth-lbist synth-mbist synth-ssn pnr pnr-lbist \
+  pnr-mbist pnr-ssn gls gls-mbist grade model mutants mutants-ci tables format format-check clean
 
 all: lint test elab
 
@@ -61,6 +63,10 @@ lint:
 	slang -Irtl --top kl_mbist_top -f $(MBIST_RTL_F) -f $(MBIST_MODELS_F)
 	@echo "lint: slang, memory BIST ASAP7 build"
 	slang -Irtl --top kl_mbist_top -DKL_ASAP7 -f $(MBIST_RTL_F) syn/lint_cells.sv $(MBIST_MACROS)
+	@echo "lint: verilator -Wall, streaming-scan network"
+	$(SSN_LINT) -f $(SSN_RTL_F)
+	@echo "lint: slang, streaming-scan network"
+	slang -Irtl --top kl_ssn_top -f $(SSN_RTL_F)
 	@echo "lint: passed"
 
 # Unit, model and top-level regression, leaving coverage data in build/coverage
@@ -85,7 +91,7 @@ formal:
 	python3 scripts/run_formal.py -j 4
 
 # ASAP7 synthesis with the stock OpenROAD flow, each block on its own
-synth: synth-lbist synth-mbist
+synth: synth-lbist synth-mbist synth-ssn
 
 synth-lbist:
 	bash syn/run_synth.sh kl_top
@@ -93,14 +99,24 @@ synth-lbist:
 synth-mbist:
 	bash syn/run_synth.sh kl_mbist_top
 
+synth-ssn:
+	bash syn/run_synth.sh kl_ssn_top
+
 # Layout of each whole block with the stock flow, outside CI
-pnr: pnr-lbist pnr-mbist
+pnr: pnr-lbist pnr-mbist pnr-ssn
 
 pnr-lbist:
 	bash syn/run_pnr.sh kl_top
 
 pnr-mbist:
 	bash syn/run_pnr.sh kl_mbist_top
+
+pnr-ssn:
+	bash syn/run_pnr.sh kl_ssn_top
+
+# Murphi models of the streaming-scan network's slot protocol, outside CI
+model:
+	bash scripts/run_model.sh
 
 # Top-level test and reset from X on the flat netlist of each block, outside the ten-minute CI
 # Both blocks run even when the first one fails.

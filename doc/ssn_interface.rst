@@ -172,8 +172,9 @@ core domain.
 synchronizer, so the network leaves reset on the second rising edge of
 ``tck_i`` after the release. It clears the ring, every credit, buffer,
 command and response, the node settings and the host registers. While it
-lasts, and until that second edge, ``src_ready_o`` and ``sink_valid_o`` are
-low.
+lasts, and for one cycle after the network leaves it, ``src_ready_o`` is
+low, and ``sink_valid_o`` stays low until the first response reaches the
+sink.
 
 The ``inst_`` outputs and the port select of every node are flops with a
 reset that is synchronized to ``tck_i`` in assertion as well as release.
@@ -204,8 +205,10 @@ one register at the host's output, one in every node, and one at the host's
 input. A slot is six consecutive words, numbered 0 to 5: the header, the tag
 and four data words holding bits 15:0, 31:16, 47:32 and 63:48 of the 64-bit
 data field, in that order. The first bit is high on word 0 only. The host
-sends a slot every six cycles without a gap, from the second edge after
-reset on, so the ring never stops and has no backpressure.
+sends a slot every six cycles without a gap, so the ring never stops and has
+no backpressure. The first header leaves on the first edge after the network
+leaves reset, which is the third rising edge of ``tck_i`` after ``rst_ni`` is
+released.
 
 Header
 ~~~~~~
@@ -302,7 +305,9 @@ Kinds
        63:32 from its second
    * - 0xA
      - ERROR
-     - Error code in 15:12, the request's KIND in 7:4 and ADDR in 3:0
+     - Error code in 15:12, the request's KIND in 7:4 and ADDR in 3:0. A
+       node's own ERROR carries the node's index as ADDR, also for a seed
+       sent to its group
      - The request's tag in 15:0
 
 Kinds 0x1 to 0x6 are requests, 0x8 to 0xA responses, and every other value
@@ -422,9 +427,9 @@ reset. At each decision it sends:
 
 The head slot is checked in this order:
 
-1. An unknown KIND, or a kind other than WRITE or READ to the host, is
-   refused: the host sends an ERROR UNKNOWN_KIND in its place and sets
-   FLAGS.UNKNOWN_KIND.
+1. A KIND that is not a request (unknown, EMPTY or a response), or a kind
+   other than WRITE or READ to the host, is refused: the host sends an ERROR
+   UNKNOWN_KIND in its place and sets FLAGS.UNKNOWN_KIND.
 2. An address outside the ring is refused with ERROR BAD_ADDRESS and
    FLAGS.BAD_ADDRESS.
 3. A WRITE or READ to the host performs the host register access and sends
@@ -439,8 +444,9 @@ The head slot is checked in this order:
 The host counts the cycles that the head slot has waited, from the first
 decision at which it could not go. At a decision of step 3 at which it
 still cannot go and the count has reached WAIT_LIMIT, it refuses the slot
-with ERROR HOST_TIMEOUT and sets FLAGS.HOST_TIMEOUT. A slot that can go at
-that decision goes. A refused slot leaves the buffer in the slot position
+with ERROR HOST_TIMEOUT and sets FLAGS.HOST_TIMEOUT. The count is 0 at that
+first decision, so a WAIT_LIMIT of 0 refuses a slot that cannot go at once.
+A slot that can go at that decision goes. A refused slot leaves the buffer in the slot position
 that it would have taken, so the host's own ERROR and RESULT slots keep the
 order of the requests they answer. They may reach the sink ahead of
 responses that a node still owes for earlier requests.
@@ -460,7 +466,8 @@ from node *k*'s owed count. The tail passes every response slot to the sink
 whole, with ``sink_first_o`` on its header. It drops EMPTY slots and group
 requests. A request to a single node that reaches the tail is shown on the
 sink as an ERROR STRAY from the host (its tag holding the request's KIND and
-ADDR, its data the request's tag), and FLAGS.STRAY is set. No correct node
+ADDR, its data the request's tag, its header the CREDIT bits it arrived
+with), and FLAGS.STRAY is set. No correct node
 lets that happen.
 
 Host registers
@@ -468,8 +475,8 @@ Host registers
 
 A WRITE or READ with ADDR 0xF reaches these registers. The tag holds the
 byte address and a WRITE's data 31:0 the value. The RESULT has code OK, or
-SLVERR for an unmapped address or a write to a read-only register, which
-has no effect. A READ returns the value in data 31:0, and 0 for an unmapped
+SLVERR for an unmapped address (any address not in the table, unaligned
+ones included) or a write to a read-only register, which has no effect. A READ returns the value in data 31:0, and 0 for an unmapped
 address.
 
 .. list-table::
@@ -673,10 +680,14 @@ Wait limit
 
 The engine counts the cycles that one seed or one access has waited, from
 the end of its first transfer that could not update or whose capture showed
-PENDING = 1. At the end of a transfer that still cannot go, with the count
-at WAIT_LIMIT or above, the engine gives up: a seed waiting for its update
-or confirmation is dropped with ERROR SEED_TIMEOUT, and an access ends with
-code TIMEOUT. The engine never sends a seed again. The tester resynchronizes
+PENDING = 1. The count restarts when the item is updated, so its
+confirmation or result gets a wait limit of its own, and after the engine
+stops for a hold or a hand-over. At the end of a transfer that still cannot
+go, with the count at WAIT_LIMIT or above, the engine gives up: a seed
+waiting for its update or confirmation is dropped with ERROR SEED_TIMEOUT,
+and an access ends with code TIMEOUT. When the item given up was updated,
+the next item that its transfer carried gives up with it (the next seed, or
+the next read of a COLLECT), so one transfer can end two items. The engine never sends a seed again. The tester resynchronizes
 from TAP_SEED_COUNT.
 
 FLUSH
@@ -685,10 +696,11 @@ FLUSH
 FLUSH is served at once, not in arrival order. The engine completes the
 transfer in progress and confirms a seed that it has updated, which is then
 reported as delivered or lost as usual. The node then drops every other seed
-it holds with one ERROR SEED_FLUSHED each, in arrival order, returns their
-credits, and answers with a RESULT whose data gives the number of seeds
-dropped. FLUSH is a command, so the host sends it only to a node that owes
-nothing.
+that arrived before the FLUSH with one ERROR SEED_FLUSHED each, in arrival
+order, returns their credits, and answers with a RESULT whose data gives the
+number of seeds dropped. A seed that arrives after the FLUSH slot (its word 5)
+is kept and served after that RESULT. FLUSH is a command, so the host sends
+it only to a node that owes nothing.
 
 Port hand-over
 ~~~~~~~~~~~~~~
@@ -698,7 +710,10 @@ whole accesses: after a seed has been confirmed, and after a command (each
 read of a COLLECT counts as one) has its result. A COLLECT interrupted by a
 fall of ``ssn_en_i`` continues with its next read when the port is back.
 From the edge at which ``ssn_en_i`` is sampled low to the edge at which the
-port select changes, at most 2 (65 + GAP) + WAIT_LIMIT + 4 edges pass.
+port select changes, at most 2 (65 + GAP) + WAIT_LIMIT + 65 edges pass, plus
+the time that a response of the node waits for a slot, because no transfer
+starts while one waits. The WAIT_LIMIT term counts only when PENDING does not
+clear.
 
 Transfer counts
 ~~~~~~~~~~~~~~~
@@ -723,8 +738,13 @@ Transfer counts
      - 146 *n* + 65
 
 These counts assume that every capture shows PENDING = 0 and that the
-response register is free. The measured seed turnaround through the LBIST
-crossing is given in `Measured figures`_.
+response register is free. From idle, the first capture edge comes two edges
+after the job is presented. A seed's turnaround through the LBIST crossing,
+from its Update-DR to the first capture that shows PENDING = 0, is 3 edges
+with a 425 MHz core clock, so the reset GAP of 8 leaves 5 edges of margin.
+GAP 3 or less makes every transfer after an update fail once at that clock
+ratio. A slower core clock lengthens the turnaround, and you can raise GAP
+with CONFIG.
 
 Errors
 ------

@@ -83,11 +83,13 @@ boundary with ``hold_i``, waits for ``idle_o`` and does the work itself.
        frees its entry and owes one credit more
    * - ``cmd_start_o``
      - out
-     - Pulse: the engine took the presented command
+     - Pulse: the engine has handed over the last response of the presented
+       command and no longer reads ``job_i``. The engine keeps no copy of a
+       command, so the node presents it until then
    * - ``cmd_done_o``
      - out
-     - Pulse: the engine handed over the last response of its command. The
-       node frees the command register
+     - Pulse in the cycle after ``cmd_start_o``. The node frees the command
+       register
    * - ``rsp_valid_o``, ``rsp_o`` (``kl_ssn_rsp_t``), ``rsp_ready_i``
      - out, out, in
      - A response moves on an edge with both high. The engine makes RESULT,
@@ -116,10 +118,15 @@ boundary with ``hold_i``, waits for ``idle_o`` and does the work itself.
      - in
      - Synchronous reset of the port flops and the port select
 
-The engine presents a response in the cycle after the capture bits that
-decide it have been sampled. It raises ``seed_free_o`` in the cycle in which
-its response for that seed, if any, is presented, and ``seed_update_o`` on
-the update edge. The two never fall in one cycle.
+Counting edges from a transfer's capture edge C, the shift edges are C + 1
+to C + 64 and the update edge is C + 65, with ``seed_update_o`` high in the
+cycle in which ``update_dr`` is driven. A RESULT or SIGNATURE is registered
+at C + 53, a seed confirmation (``seed_free_o`` with its SEED_LOST, if any)
+at C + 54, and the timeout of a seed that was never updated at C + 55.
+``seed_update_o`` and ``seed_free_o`` never fall in one cycle. The engine
+reads the job at the edge that decides to start a transfer, and the job must
+stay the same until its capture edge, which the node meets by changing the
+presented job only under ``hold_i`` or after a consuming pulse.
 
 The node's ``rsp_ready_i`` is high while its response register is empty and
 no CONFIG or FLUSH of its own is writing it. A response the node takes at

@@ -51,6 +51,7 @@ YS
 check_block kl_top rtl/kl_rtl.f "$macros/fakeram7_128x64.sv" "$macros/fakeram7_64x256.sv" || status=1
 check_block kl_mbist_top rtl/kl_mbist_rtl.f syn/fakeram7_shells.sv \
   "$macros/fakeram7_64x256.sv" || status=1
+check_block kl_ssn_top rtl/kl_ssn_rtl.f || status=1
 
 if [ "$status" -eq 0 ]; then
   echo "elab: passed"

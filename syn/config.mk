@@ -11,6 +11,9 @@ KL_TOP ?= kl_top
 ifneq ($(filter kl_mbist%,$(KL_TOP)),)
 KL_RTL_LIST := rtl/kl_mbist_rtl.f
 KL_MACROS := fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256
+else ifneq ($(filter kl_ssn%,$(KL_TOP)),)
+KL_RTL_LIST := rtl/kl_ssn_rtl.f
+KL_MACROS :=
 else
 KL_RTL_LIST := rtl/kl_rtl.f
 KL_MACROS := fakeram7_128x64 fakeram7_64x256
@@ -26,7 +29,12 @@ export VERILOG_FILES = $(addprefix $(KL_ROOT)/,$(KL_RTL_FILES))
 export VERILOG_INCLUDE_DIRS = $(KL_ROOT)/rtl
 export VERILOG_DEFINES = -D KL_ASAP7
 export SDC_FILE = $(KL_SYN_DIR)/constraints.sdc
+# The streaming-scan network runs on the 50 MHz test clock alone
+ifneq ($(filter kl_ssn%,$(KL_TOP)),)
+export ABC_CLOCK_PERIOD_IN_PS = 20000
+else
 export ABC_CLOCK_PERIOD_IN_PS = 2353
+endif
 
 # Synthesis
 # Keep every module so that cells can be counted per unit.

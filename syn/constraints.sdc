@@ -4,7 +4,10 @@
 set core_period 2353
 set tck_period 20000
 
-create_clock -name core_clk -period $core_period [get_ports clk_i]
+set has_core [llength [get_ports -quiet clk_i]]
+if {$has_core} {
+  create_clock -name core_clk -period $core_period [get_ports clk_i]
+}
 
 # Each reset is listed with its own domain, so it gets port delays as well.
 set tap_input_names {trst_ni tdi_i tap_capture_dr_i tap_shift_dr_i tap_update_dr_i
@@ -18,11 +21,15 @@ proc port_base_name {port} {
   return $base
 }
 
+# A block without a core clock (the streaming-scan network) has every port
+# in the TCK domain.
 set core_inputs {}
 set tap_inputs {}
 foreach port [all_inputs] {
   set base [port_base_name $port]
-  if {[lsearch -exact $tap_input_names $base] >= 0} {
+  if {[lsearch -exact $clock_names $base] >= 0} {
+    continue
+  } elseif {!$has_core || [lsearch -exact $tap_input_names $base] >= 0} {
     lappend tap_inputs $port
   } elseif {[lsearch -exact $clock_names $base] < 0} {
     lappend core_inputs $port
@@ -32,7 +39,7 @@ foreach port [all_inputs] {
 set core_outputs {}
 set tap_outputs {}
 foreach port [all_outputs] {
-  if {[lsearch -exact $tap_output_names [port_base_name $port]] >= 0} {
+  if {!$has_core || [lsearch -exact $tap_output_names [port_base_name $port]] >= 0} {
     lappend tap_outputs $port
   } else {
     lappend core_outputs $port
@@ -43,7 +50,9 @@ set has_tck [llength [get_ports -quiet tck_i]]
 
 if {$has_tck} {
   create_clock -name tck -period $tck_period [get_ports tck_i]
+}
 
+if {$has_tck && $has_core} {
   # The two clocks are unrelated. Every crossing goes through a kl_sync
   # synchronizer or carries bundled data that the four-phase handshake holds
   # stable until the other side has taken it, so no path between them is timed.
@@ -58,10 +67,12 @@ set core_in_min [expr {0.05 * $core_period}]
 set core_out_max [expr {0.30 * $core_period}]
 set core_out_min 0
 
-set_input_delay -clock core_clk -max $core_in_max $core_inputs
-set_input_delay -clock core_clk -min $core_in_min $core_inputs
-set_output_delay -clock core_clk -max $core_out_max $core_outputs
-set_output_delay -clock core_clk -min $core_out_min $core_outputs
+if {$has_core} {
+  set_input_delay -clock core_clk -max $core_in_max $core_inputs
+  set_input_delay -clock core_clk -min $core_in_min $core_inputs
+  set_output_delay -clock core_clk -max $core_out_max $core_outputs
+  set_output_delay -clock core_clk -min $core_out_min $core_outputs
+}
 
 # TAP ports
 if {$has_tck} {
