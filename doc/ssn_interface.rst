@@ -109,7 +109,8 @@ Bit *k* of a per-node port belongs to node *k* and its LBIST instance.
    * - ``sink_first_o``
      - out
      - 1
-     - Sink word is the header of a response slot
+     - Sink word is the header of a response slot. Ignore it and
+       ``sink_data_o`` while ``sink_valid_o`` is low
    * - ``sink_data_o``
      - out
      - 16
@@ -295,9 +296,11 @@ Kinds
    * - 0x8
      - RESULT
      - Answered request in 15:14 (0 WRITE, 1 READ, 2 CONFIG, 3 FLUSH),
-       result code in 13:12, register address or setting in 11:0
-     - Read data in 31:0 of a READ. The value in force in 15:0 of a CONFIG.
-       The number of seeds dropped in 1:0 of a FLUSH. 0 otherwise
+       result code in 13:12, register address or bits 11:0 of the setting in
+       11:0, 0 for a FLUSH
+     - Read data in 31:0 of a READ delivered with OK or SLVERR. The stored
+       value in 15:0 of a CONFIG of a known setting. The number of seeds
+       dropped in 1:0 of a FLUSH. 0 otherwise
    * - 0x9
      - SIGNATURE
      - Result code in 13:12, interval in 5:0
@@ -603,7 +606,7 @@ unknown setting.
      - GAP
      - 8
      - TCK cycles from an Update-DR to the next Capture-DR of the same
-       instance, 7:0. A value of 0 counts as 1
+       instance, 7:0. A stored value of 0 counts as 1
 
 TDR engine
 ----------
@@ -660,7 +663,8 @@ clear) that it does not update.
 The instance clears its counters at START, so a WRITE to CTRL (0x004) with
 bit 0 set is delivered with code OK when the result capture shows RESULT 1
 and TAP_CMD_COUNT 0. A capture showing RESULT 1 and the count one above is
-taken as not yet settled, and the engine captures again. RESULT 2 with the
+taken as not yet settled, and the engine captures again, within the wait
+limit like any capture that cannot go. RESULT 2 with the
 count one above gives SLVERR. Starting runs from APB while the network drives
 the instance is not supported, because it clears the counters as well.
 

@@ -105,8 +105,10 @@ boundary with ``hold_i``, waits for ``idle_o`` and does the work itself.
        taken, no response waiting
    * - ``ssn_en_i``
      - in
-     - Network on. The engine hands the port over and takes it back only
-       while it is at a boundary as for ``idle_o``
+     - Network on. The engine hands the port over only with no transfer in
+       progress, no seed updated and unconfirmed and no read waiting for its
+       result, so a COLLECT can pause between reads. It takes the port back
+       on the first edge at which it samples ``ssn_en_i`` high
    * - ``wait_limit_i``, ``gap_i``
      - in
      - Node settings. They change only while ``idle_o`` is high
