@@ -45,8 +45,8 @@ group of nodes or the host.
 
 Each node holds two seeds. The host keeps two seed credits for each node and
 sends a SEED only when every addressed node has a credit. The node returns
-the credit in the header of a passing slot once the seed has reached its
-instance, or was dropped. A node takes one command at a time, and the host
+the credit in the header of a passing slot once the seed has been updated
+into its instance, or was dropped. A node takes one command at a time, and the host
 sends the next command to a node only after every response owed for the
 last one has come back.
 
@@ -569,9 +569,15 @@ Seeds, commands and responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A node holds two seeds with their sequence numbers. A seed keeps its place,
-and its credit, until its Update-DR has been confirmed, or until it is
-dropped, timed out or flushed. The node then returns the credit. Credits
-never exceed two, so the seed buffer never overflows.
+and its credit, until its Update-DR, or until it is timed out or flushed
+without one. The node then returns the credit. Credits never exceed two, so
+the seed buffer never overflows. The engine keeps the sequence number of the
+one seed it has updated until the next capture of the seed TDR confirms it,
+so a lost seed is still reported with its number. Returning the credit at
+the update rather than at the confirmation keeps two credits enough for one
+seed every 65 + GAP edges. At the confirmation the next seed is already
+being shifted in, and the one after it has to reach the node before that
+transfer ends.
 
 A node holds one command. It serves its seeds and its command in arrival
 order, so a command waits behind at most the two buffered seeds, and seeds
@@ -638,8 +644,7 @@ A seed transfer captures the seed TDR, shifts the seed in and updates if the
 capture allows. The next transfer of the seed TDR confirms the updated seed
 from its capture:
 
-* PENDING = 0 and TAP_SEED_COUNT one above: the seed is delivered, and its
-  credit returns;
+* PENDING = 0 and TAP_SEED_COUNT one above: the seed is delivered;
 * PENDING = 0 and any other count: the seed is lost, with ERROR SEED_LOST;
 * PENDING = 1: not yet known, and the transfer does not update.
 

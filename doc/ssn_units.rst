@@ -73,14 +73,15 @@ boundary with ``hold_i``, waits for ``idle_o`` and does the work itself.
        ``cmd_start_o``, and changed otherwise only while ``idle_o`` is high
    * - ``seed_update_o``
      - out
-     - Pulse at the Update-DR of the presented seed. The node marks it
-       updated and presents the next job
+     - Pulse at the Update-DR of the presented seed. The node frees its
+       entry, owes one credit more and presents the next job. The engine
+       keeps the seed's sequence number until the confirmation
    * - ``seed_free_o``
      - out
-     - Pulse: the oldest seed the node holds has left. That is the updated
-       seed after its confirmation (delivered, lost or timed out), or, when
-       no seed is updated, the presented seed after its timeout. The node
-       frees its entry and owes one credit more
+     - Pulse: a seed has left the engine. That is the updated seed after its
+       confirmation (delivered, lost or timed out), which the node only
+       notes, or, when no seed is updated, the presented seed after its
+       timeout, whose entry the node frees with one credit more
    * - ``cmd_start_o``
      - out
      - Pulse: the engine has handed over the last response of the presented

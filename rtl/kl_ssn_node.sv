@@ -34,10 +34,9 @@ module kl_ssn_node
   localparam logic [WordIdxWidth-1:0] WordLast = 3'd5;
   localparam logic [WordIdxWidth-1:0] WordOutside = 3'd6;
 
-  typedef enum logic [1:0] {
-    EntryFree    = 2'd0,
-    EntryWaiting = 2'd1,
-    EntryUpdated = 2'd2
+  typedef enum logic {
+    EntryFree    = 1'b0,
+    EntryWaiting = 1'b1
   } entry_state_e;
 
   // Reject a node or group outside the ring
@@ -76,6 +75,8 @@ module kl_ssn_node
   // Seed buffer
   entry_state_e       [   SeedEntries-1:0]                entry_q;
   entry_state_e       [   SeedEntries-1:0]                entry_d;
+  logic                                                   updated_q;
+  logic                                                   updated_d;
   logic               [   SeedEntries-1:0]                after_q;
   logic               [   SeedEntries-1:0]                after_d;
   logic               [   SeedEntries-1:0][WordWidth-1:0] seq_q;
@@ -306,7 +307,10 @@ module kl_ssn_node
   assign flushed_rsp = '{kind: KindError, tag: flushed_tag, data: DataWidth'(seq_q[head_q])};
   assign flush_rsp = '{kind: KindResult, tag: flush_tag, data: DataWidth'(dropped_q)};
 
-  assign credit_in = seed_free || (flush_write && flush_drop);
+  assign credit_in = seed_update || (seed_free && !updated_q) || (flush_write && flush_drop);
+
+  // Track the updated seed that the engine still has to confirm
+  assign updated_d = seed_update || (updated_q && !seed_free);
 
   // Update the buffers, the command and the response
   always_comb begin
@@ -340,8 +344,10 @@ module kl_ssn_node
     end
 
     // Follow the engine
-    if (seed_update) entry_d[next_idx] = EntryUpdated;
-    if (seed_free) begin
+    // An updated seed leaves the buffer at once, because the engine keeps its
+    // sequence number until the confirmation. A free with no updated seed in
+    // the engine drops the presented seed, which never got its update.
+    if (seed_update || (seed_free && !updated_q)) begin
       entry_d[head_q] = EntryFree;
       head_d          = !head_q;
     end
@@ -416,6 +422,7 @@ module kl_ssn_node
       wait_limit_q  <= WaitLimitReset;
       gap_q         <= GapReset;
       rsp_full_q    <= 1'b0;
+      updated_q     <= 1'b0;
     end else begin
       ring_q        <= ring_d;
       word_q        <= word_idx;
@@ -435,6 +442,7 @@ module kl_ssn_node
       wait_limit_q  <= wait_limit_d;
       gap_q         <= gap_d;
       rsp_full_q    <= rsp_full_d;
+      updated_q     <= updated_d;
     end
   end
 
@@ -493,8 +501,6 @@ module kl_ssn_node
   `KL_ASSERT(CreditMax_A, credits_q <= CreditWidth'(SeedCredits), tck_i, rst_ni)
   `KL_ASSERT(CreditBitClear_A, ring_i.first |-> !header_in.credit[NodeIndex], tck_i, rst_ni)
   `KL_ASSERT(QueueOrder_A, held[!head_q] |-> held[head_q], tck_i, rst_ni)
-  `KL_ASSERT(OneUpdated_A, !(entry_q[0] == EntryUpdated && entry_q[1] == EntryUpdated), tck_i,
-             rst_ni)
   `KL_ASSERT(AfterOnlyHeld_A, after_q != '0 |-> cmd_held_q, tck_i, rst_ni)
 
   // Ring stage
@@ -510,15 +516,14 @@ module kl_ssn_node
              job_valid && !(seed_update || seed_free || cmd_start) && !idle |=> job_valid && $stable
              (job), tck_i, rst_ni)
   `KL_ASSERT(SeedUpdatePresented_A, seed_update |-> job_valid && job.kind == JobSeed, tck_i, rst_ni)
-  `KL_ASSERT(SeedFreeHeld_A, seed_free |-> held[head_q], tck_i, rst_ni)
+  `KL_ASSERT(SeedFreeHeld_A, seed_free && !updated_q |-> held[head_q], tck_i, rst_ni)
+  `KL_ASSERT(OneUpdated_A, seed_update |-> !updated_q, tck_i, rst_ni)
   `KL_ASSERT(UpdateFreeApart_A, !(seed_update && seed_free), tck_i, rst_ni)
   `KL_ASSERT(CmdStartPresented_A, cmd_start |-> job_valid && job.kind != JobSeed, tck_i, rst_ni)
   `KL_ASSERT(CmdDoneStarted_A, cmd_done |-> cmd_started_q, tck_i, rst_ni)
   `KL_ASSERT(RspHeld_A, rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp), tck_i, rst_ni)
   `KL_ASSERT(RspNotIdle_A, idle |-> !rsp_valid, tck_i, rst_ni)
-  `KL_ASSERT(IdleNoUpdated_A,
-             hold && idle |-> !(entry_q[0] == EntryUpdated || entry_q[1] == EntryUpdated), tck_i,
-             rst_ni)
+  `KL_ASSERT(IdleNoUpdated_A, hold && idle |-> !updated_q, tck_i, rst_ni)
   `KL_ASSERT(SettingsWhileIdle_A, $changed(wait_limit_q) || $changed(gap_q) |-> $past(idle), tck_i,
              rst_ni)
 
