@@ -181,8 +181,9 @@ The ``inst_`` outputs and the port select of every node are flops with a
 reset that is synchronized to ``tck_i`` in assertion as well as release.
 Their inputs go idle as soon as ``rst_ni`` is asserted, so they take their
 idle values on the first rising edge of ``tck_i`` after the assertion, and
-they never change between edges. The idle values are 0 on every ``inst_``
-output, with the port at the chip TAP. An Update-DR that a node drives in
+they never change between edges. In the idle state the port is at the chip
+TAP, so the ``inst_`` outputs follow the ``chip_`` inputs, and the node's own
+port flops are 0. An Update-DR that a node drives in
 the cycle in which ``rst_ni`` falls is therefore seen by the instance whole,
 on that first edge, and any other transfer is cut before its update. After
 a network reset you learn what arrived from TAP_SEED_COUNT and TAP_CMD_COUNT
