@@ -194,7 +194,9 @@ instance's TDR port. When it falls, each node completes the access in
 progress and then gives the port to the chip TAP (see `Port hand-over`_).
 When it rises, the node takes the port back before its next transfer. The
 network takes and buffers requests while it is off, and their TDR work waits.
-Node-local work (CONFIG, FLUSH) still completes.
+FLUSH still completes at once. A CONFIG completes when its turn comes, so one
+that arrived behind a buffered seed or command waits until the network is on
+again, and the host holds the node's next command meanwhile.
 
 ``test_en_i`` bypasses both reset synchronizers, so ``rst_ni`` reaches every
 flop directly while the SoC scans the block. It must be low in operation.
@@ -828,6 +830,13 @@ Where events meet
        delivered or lost, the other seeds are flushed
    * - FLUSH while the port is with the chip TAP
      - Served at once, no transfer
+   * - FLUSH followed at once by a SEED to the same node
+     - The FLUSH drops only the seeds that arrived before it and answers.
+       The new seed waits behind it and is then served
+   * - A seed whose update is done and whose confirming capture keeps
+       PENDING = 1 past the wait limit
+     - ERROR SEED_TIMEOUT, although the instance may have taken the seed.
+       TAP_SEED_COUNT tells
    * - A request arrives in the cycle its node's engine finishes the last
        one
      - A seed takes the entry freed in that cycle from the next cycle on. A
