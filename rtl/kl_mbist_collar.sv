@@ -38,6 +38,11 @@ module kl_mbist_collar
   localparam int unsigned WordAddrWidth = $clog2(Words);
   localparam logic [MemIdxWidth-1:0] MemId = MemIdxWidth'(MemIndex);
 
+  // Column index split for the repair decode
+  localparam int unsigned LowBits = ColWidth / 2;
+  localparam int unsigned GroupCount = (Columns >> LowBits) + 1;
+  localparam int unsigned OffsetCount = 2 ** LowBits;
+
   // Reject geometries outside the supported range
   if (Words < MinWords || Words > MaxWords || Columns < MinColumns || Columns > MaxColumns ||
       SpareRows > MaxSpareRows || SpareIos > MaxSpareIos) begin : gen_bad_geometry
@@ -141,8 +146,7 @@ module kl_mbist_collar
   kl_mbist_repair_t                                   stage_q;
   kl_mbist_repair_t                                   repair_q;
   logic                                               commit_sync;
-  logic             [        Columns:0]               first_removed_at;
-  logic             [        Columns:0]               second_removed_at;
+  logic             [  MaxSpareIos-1:0][   Columns:0] removed_at;
   logic             [      Columns-1:0]               write_shift_one;
   logic             [      Columns-1:0]               write_shift_two;
   logic             [    Columns+2-1:0]               data_padded;
@@ -213,26 +217,36 @@ module kl_mbist_collar
 
   assign repair_o = repair_q;
 
-  // Decode the removed columns into thermometers
-  // Bit k of each is set when column k is at or above the removed column.
-  for (genvar k = 0; k <= Columns; k++) begin : gen_shift_decode
-    if (SpareIos >= 1) begin : gen_first
-      assign first_removed_at[k] = (ColWidth'(k) >= repair_q.cols[0]);
-    end else begin : gen_no_first
-      assign first_removed_at[k] = 1'b0;
-    end
-    if (SpareIos >= 2) begin : gen_second
-      assign second_removed_at[k] = (ColWidth'(k) >= repair_q.cols[1]);
-    end else begin : gen_no_second
-      assign second_removed_at[k] = 1'b0;
+  // Decode each removed column into a thermometer
+  // Bit k is set when column k is at or above the removed column. The index
+  // splits into a group and an offset, and each bit joins their two short
+  // thermometers with one AND-OR.
+  for (genvar j = 0; j < MaxSpareIos; j++) begin : gen_removed
+    if (j < SpareIos) begin : gen_present
+      logic [ GroupCount-1:0] group_reached;
+      logic [ GroupCount-1:0] group_passed;
+      logic [OffsetCount-1:0] offset_reached;
+
+      assign group_reached  = {GroupCount{1'b1}} << repair_q.cols[j][ColWidth-1:LowBits];
+      assign group_passed   = group_reached << 1;
+      assign offset_reached = {OffsetCount{1'b1}} << repair_q.cols[j][LowBits-1:0];
+
+      for (genvar k = 0; k <= Columns; k++) begin : gen_column
+        localparam int unsigned Group = k >> LowBits;
+        localparam int unsigned Offset = k & (OffsetCount - 1);
+        assign removed_at[j][k] = group_passed[Group]
+            || (group_reached[Group] && offset_reached[Offset]);
+      end
+    end else begin : gen_absent
+      assign removed_at[j] = '0;
     end
   end
 
   // Steer the write data
   // Column c takes data bit c minus the removed columns below it, so a
   // removed column carries a copy of the bit stored beside it.
-  assign write_shift_one = first_removed_at[Columns-1:0] << 1;
-  assign write_shift_two = second_removed_at[Columns-1:0] << 1;
+  assign write_shift_one = removed_at[0][Columns-1:0] << 1;
+  assign write_shift_two = removed_at[1][Columns-1:0] << 1;
   assign data_padded = {Columns'(data_word), 2'b00};
 
   always_comb begin
@@ -253,9 +267,9 @@ module kl_mbist_collar
 
   always_comb begin
     for (int i = 0; i < DataBits; i++) begin
-      if (second_removed_at[i+1]) begin
+      if (removed_at[1][i+1]) begin
         steered_rdata[i] = rdata_padded[i+2];
-      end else if (first_removed_at[i]) begin
+      end else if (removed_at[0][i]) begin
         steered_rdata[i] = rdata_padded[i+1];
       end else begin
         steered_rdata[i] = rdata_padded[i];

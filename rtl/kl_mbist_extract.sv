@@ -14,36 +14,49 @@ module kl_mbist_extract
   localparam int unsigned Levels = $clog2(Columns);
   localparam int unsigned Leaves = 1 << Levels;
 
-  // Failing columns of one span, count saturated at 3
+  // Failing columns of one span
+  // The flags are set when the span holds at least one, two or three failing
+  // columns.
   typedef struct packed {
-    logic [1:0]          count;
+    logic                one;
+    logic                two;
+    logic                three;
     logic [ColWidth-1:0] first;
     logic [ColWidth-1:0] second;
   } span_t;
 
   // Join two neighbouring spans, low columns first
   function automatic span_t join_spans(input span_t low, input span_t high);
-    span_t       joined;
-    logic  [2:0] sum;
-    sum = {1'b0, low.count} + {1'b0, high.count};
-    joined.count = sum[2] ? 2'd3 : sum[1:0];
-    joined.first = (low.count == 2'd0) ? high.first : low.first;
-    unique case (low.count)
-      2'd0: joined.second = high.second;
-      2'd1: joined.second = high.first;
-      default: joined.second = low.second;
-    endcase
+    span_t joined;
+    joined.one   = low.one || high.one;
+    joined.two   = low.two || high.two || (low.one && high.one);
+    joined.three = low.three || high.three || (low.two && high.one) || (low.one && high.two);
+    joined.first = low.one ? low.first : high.first;
+    if (low.two) begin
+      joined.second = low.second;
+    end else if (low.one) begin
+      joined.second = high.first;
+    end else begin
+      joined.second = high.second;
+    end
     return joined;
   endfunction
 
   // Pad to a power of two
   logic  [Leaves-1:0] fail_padded;
   span_t [Leaves-1:0] leaf;
+  span_t              total;
 
   assign fail_padded = Leaves'(fail_i);
 
   for (genvar c = 0; c < Leaves; c++) begin : gen_leaf
-    assign leaf[c] = '{count: {1'b0, fail_padded[c]}, first: ColWidth'(c), second: ColWidth'(c)};
+    assign leaf[c] = '{
+            one: fail_padded[c],
+            two: 1'b0,
+            three: 1'b0,
+            first: ColWidth'(c),
+            second: ColWidth'(c)
+        };
   end
 
   // Join pairs level by level, so the depth grows with the log of the width
@@ -59,8 +72,10 @@ module kl_mbist_extract
     end
   end
 
-  assign count_o = gen_level[Levels].span[0].count;
-  assign col0_o  = gen_level[Levels].span[0].first;
-  assign col1_o  = (count_o == 2'd1) ? col0_o : gen_level[Levels].span[0].second;
+  // Count up to three and repeat a lone column
+  assign total   = gen_level[Levels].span[0];
+  assign count_o = {total.two, total.three || (total.one && !total.two)};
+  assign col0_o  = total.first;
+  assign col1_o  = total.two ? total.second : total.first;
 
 endmodule

@@ -379,9 +379,12 @@ module kl_mbist_regs
   assign cols_write  = pwdata_q;
 
   always_comb begin
-    repair_merged = repair_i[window_mem];
-    repair_field  = 1'b0;
-    repair_legal  = 1'b1;
+    repair_merged = '0;
+    for (int m = 0; m < NumMems; m++) begin
+      if (window_mem == MemIdxWidth'(m)) repair_merged = repair_i[m];
+    end
+    repair_field = 1'b0;
+    repair_legal = 1'b1;
     case (window_reg)
       WindowRegWidth'(WinRepRow0): begin
         repair_field = repair_geom.spare_rows >= SpareWidth'(1);
