@@ -263,9 +263,9 @@ bind every block and those of its specification.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | planned about 10,000 | 23,805 (see known issues) | `make synth-mbist` |
-| Worst setup slack at WC, 425 MHz, floorplan, flat / hierarchical | not negative | +239.9 ps / +236.6 ps | `make synth-mbist` |
-| Worst hold slack at BC, floorplan, flat | not negative | +17.7 ps | `make synth-mbist` |
+| Cells without macros, flat synthesis | planned about 10,000 | 23,034 (see known issues) | `make synth-mbist` |
+| Worst setup slack at WC, 425 MHz, floorplan, flat / hierarchical | not negative | +114.0 ps / +369.5 ps | `make synth-mbist` |
+| Worst hold slack at BC, floorplan, flat | not negative | +17.9 ps | `make synth-mbist` |
 | Overhead of a pass, clean runs of every built-in program on every memory alone and on all three | at most 16 cycles, exactly as specified | 6 cycles a pass and 2 for the run start, every pass exactly as the formula | `make test` (builtin_mats_plus, builtin_march_cm, builtin_march_ss, builtin_retention) |
 | Overhead of a raw test followed by a repair load, without and with a following pass | 8 and 10 cycles | 8 and 10, as specified | `make test` (repair_no_verify) |
 | Random fault sets judged by the exhaustive solver: 2/2, 2/0 and 1/2 spares | at least 300 each, every verdict equal | 306, 302 and 305 judged, all equal, every solution valid, verify and functional sweep clean | `make test` (repair_random) |
@@ -275,7 +275,7 @@ bind every block and those of its specification.
 | Formal proofs at small sizes | all pass | 5 of 5 pass, all unbounded (`mbist_bira` and `mbist_march` by induction at depth 2) | `make formal` |
 | Mutants, 30 rows | at most 2 waived | 25 killed, 4 proved equivalent (M43, M50, M58, M62), 1 waived (M44) | `make mutants-ci` |
 | Gate-level test on the flat netlist / reset from X | pass | repair_cell_row TEST PASSED / 57 of 57 checks | `make gls` |
-| Layout: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.7 ps (WC), hold +23.0 ps (BC), clock-gate enables +310.8 / +200.9 ps, the same in both modes (RTL before the ID change, see known issues) | `make pnr-mbist` |
+| Layout: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.7 ps (WC), hold +23.0 ps (BC), clock-gate enables +310.8 / +200.9 ps, the same in both modes (older RTL, see known issues) | `make pnr-mbist` |
 
 Both blocks share one CI run:
 
@@ -288,15 +288,15 @@ included):
 
 | Unit | Cells |
 |---|---|
-| kl_mbist_collar, memory 2 (64 x 254) | 10,376 |
-| kl_mbist_regs | 5,320 |
-| kl_mbist_bira | 4,464 |
-| kl_mbist_collar, memory 0 (256 x 32) | 2,165 |
-| kl_mbist_collar, memory 1 (2048 x 39) | 1,741 |
-| kl_mbist_march | 1,612 |
-| kl_mbist_ctrl | 1,155 |
+| kl_mbist_collar, memory 2 (64 x 254) | 9,766 |
+| kl_mbist_regs | 4,768 |
+| kl_mbist_bira | 4,666 |
+| kl_mbist_collar, memory 0 (256 x 32) | 2,104 |
+| kl_mbist_collar, memory 1 (2048 x 39) | 1,610 |
+| kl_mbist_march | 1,570 |
+| kl_mbist_ctrl | 1,184 |
 | two kl_rst_sync and the top level | 65 |
-| Sum, hierarchical | 26,898 |
+| Sum, hierarchical | 25,733 |
 
 ## Known issues
 
@@ -381,20 +381,39 @@ None of them is a known data corruption or hang in either block.
 
 ### Memory BIST block
 
-- The routed layout (`make pnr-mbist`) was made of the RTL before the ID
-  register changed from 0x4B4D0001 to 0x4B4D0101, which is the only RTL
-  difference from this release. Its detailed routing took 2.1 hours on 4
-  cores of a machine shared with other builds, and its flat synthesis gave
-  24,385 cells, not the 23,805 of this release's `make synth-mbist`. The
-  routed design has 25,737 cells without fill and tap cells at 22.7 %
-  utilization of the fixed 196 um core, which the 2048 x 39 macro's height
-  sets.
-- The flat synthesis gives 23,805 cells against the architecture's budget
-  of about 10,000 (24,385 before the ID change of release 1.1, so the count
-  moves by a few hundred cells between runs of nearly the same RTL). The collar of memory 2 alone takes 10,376 (its 254-bit falling-edge
-  input stage, the spare row, a comparator per column for each of the two
-  removed columns, and the compare and extraction over 256 columns), the
-  registers 5,320 and the analysis 4,464. No path fails at the floorplan.
+- The routed layout (`make pnr-mbist`) was made of older RTL, with the ID
+  register at 0x4B4D0001 instead of 0x4B4D0101 and before the rework of the
+  collar's column decode and failing-column extraction and of the registers'
+  repair read. None of these changes is in the routed layout. Its detailed
+  routing took 2.1 hours on 4 cores of a machine shared with other builds,
+  and its flat synthesis gave 24,385 cells, not the 23,034 of `make
+  synth-mbist` on the current RTL. The routed design has 25,737 cells
+  without fill and tap cells at 22.7 % utilization of the fixed 196 um core,
+  which the 2048 x 39 macro's height sets.
+- The flat synthesis gives 23,034 cells against the architecture's budget
+  of about 10,000, down from 23,805 after two attempts. In the first, the
+  collar decodes each removed column once, into a thermometer of its
+  16-column group and one of its offset that one AND-OR per column joins,
+  and the extraction joins flags for at least one, two and three failing
+  columns instead of saturating counts. That gave 22,964 cells flat and took
+  collar 2 from 10,376 to 9,766. In the second, the registers read the
+  repair of a present memory only for a REP write, which takes them from
+  5,320 to 4,768 cells in the hierarchical run and leaves the flat count
+  within the spread of a few hundred cells that runs of nearly the same RTL
+  show. The saving is in the extraction. The per-column comparators that
+  the decode replaced were already shared by synthesis, and a run of the
+  current RTL with them put back gave 23,026 cells flat.
+- The stock flow maps with ABC's delay script, which adds buffer trees on
+  nets of high fanout, and the flat netlist holds 2,684 flops and clock
+  gates, 2,267 buffers and 1,523 inverters. Collar 2 spends its cells on its
+  256 columns: 697 flops and clock gates (the 254-bit falling-edge input
+  stage, the spare row, the repair registers and the pipeline), the
+  extraction (2,414 cells in the hierarchical netlist), two 3-to-1 steering
+  multiplexers per column, the compare with its raw or repaired select, the
+  read data gate, and the buffers for the selects that reach every column.
+  No path fails at the floorplan. The worst setup path (+114.0 ps flat) is
+  the half-cycle path from the falling-edge APB data register through the
+  REP_COLS check to the enables of the program registers.
 - Four mutants (M43, M50, M58 and M62) survive every test and are proved
   equivalent instead (doc/mutant_proofs.rst). The proof of M58 has two
   parts, one at the controller's ports and one at the registers' ports, and
