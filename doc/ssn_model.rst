@@ -50,13 +50,25 @@ A node holds one seed entry, one command, the arrival order of the two, one
 response and the credits it has to return. At a header it stores a request
 addressed to it or to its group, puts its ready response into a free EMPTY
 slot, an EMPTY slot reserved for it or a request slot addressed to it, and
-sets its credit bit. The TDR engine updates a seed, after which the instance
-has taken it or dropped it at its crossing, and the engine confirms it as
-delivered or as SEED_LOST. A seed can time out with SEED_TIMEOUT before or
-after its update, which covers a full TAP seed FIFO and PENDING. A COLLECT
-gives two SIGNATURE responses. CONFIG and FLUSH are answered by the node.
-FLUSH lets an updated seed be confirmed, then drops a waiting seed with
+sets its credit bit.
+
+The Update-DR of a seed frees its entry, and the node owes its credit from
+then on. The engine keeps the updated seed apart from the entry until it
+confirms it as delivered, as SEED_LOST or, when PENDING stays set past the
+wait limit, as SEED_TIMEOUT. In between, the instance has taken the seed or
+dropped it at its crossing. The engine updates the next seed only after the
+confirmation, but a second seed can reach the entry while the first waits.
+A seed that is never updated can also end with SEED_TIMEOUT, which covers a
+full TAP seed FIFO, once no updated seed waits. The engine takes no command
+while it holds an updated seed. A COLLECT gives two SIGNATURE responses.
+CONFIG and FLUSH are answered by the node. FLUSH has the engine confirm an
+updated seed first, then drops a seed that arrived before it with
 SEED_FLUSHED and answers with a RESULT.
+
+The models were first written for an older rule, under which a seed kept its
+entry and its credit until the confirmation. Returning the credit at the
+update is what lets a second seed arrive while the first is unconfirmed, and
+the checks on the engine's updated seed were added with it.
 
 The tail adds the credit bits to the host's counters, takes one from the
 owed count for each RESULT and SIGNATURE, and records every response that
@@ -75,6 +87,12 @@ The model checks these properties:
    * - Every seed ends exactly once, as delivered, SEED_LOST, SEED_TIMEOUT,
        SEED_FLUSHED or HOST_TIMEOUT, for every node it addressed
      - At confirmation and at the sink
+   * - Until it ends, a seed is in exactly one place for each node it
+       addresses: the host buffer, a slot, the node's entry, the engine or a
+       response
+     - Invariant
+   * - The engine holds at most one updated seed
+     - Invariant
    * - Every command gets exactly its owed responses, of the right kind,
        from the nodes it addressed, or one HOST_TIMEOUT
      - At the sink, and when the network is quiet
@@ -85,9 +103,10 @@ The model checks these properties:
      - At confirmation
    * - No single-node request reaches the tail (ERROR STRAY)
      - At the tail
-   * - Credits are conserved: the host's counter, the credit bits in
-       flight, the credits a node has to return and the seeds sent but not
-       finished make one for each node
+   * - Credits are conserved. The host's counter, the credit bits in
+       flight, the credits a node has to return, the seeds on their way to
+       the node and the seed in its entry make one for each node. The
+       engine's updated seed holds no credit
      - Invariant
    * - The owed count of each node equals the responses still to come from
        it
@@ -119,7 +138,13 @@ robin while any node owes. Each node has two seed credits. The source puts a
 SEED or a COLLECT that owes two responses, to either node or the group, into
 the head slot whenever it is empty, and the host may refuse a head slot that
 cannot go. At each header a node may free one seed, returns one credit and
-may put one owed response into a slot it is allowed to use.
+may put one owed response into a slot it is allowed to use. A free stands
+for the seed's update or for a timeout without one.
+
+The engine's updated seed is left out of this model, because it holds no
+credit and a free at any header already covers every wait for its
+confirmation. A version that kept it, with the next update waiting for the
+confirmation, passed 8.5 million states without finishing in 300 s.
 
 The model checks that no credit counter goes below 0 or above 2, that no
 owed count goes below 0, that a SEED leaves only with a credit read at its
@@ -136,7 +161,9 @@ edge in turn.
 Size and run time
 -----------------
 
-The figures were measured with 8 threads.
+The figures were measured with 8 threads on a machine shared with other
+jobs, which accounts for the spread. About 75 s of the message model's time
+is its liveness check, which runs on one thread.
 
 .. list-table::
    :header-rows: 1
@@ -146,13 +173,13 @@ The figures were measured with 8 threads.
      - Rules fired
      - Run time
    * - ``kl_ssn_messages``
-     - 4,527,000
-     - 10,725,122
-     - 70 s to 85 s
+     - 6,339,820
+     - 16,598,094
+     - 127 s to 225 s
    * - ``kl_ssn_head_tail``
      - 2,616,510
      - 17,736,448
-     - 52 s to 100 s
+     - 51 s to 100 s
 
 The message model with two slots in flight between head and tail did not
 finish in five minutes (more than 17 million states), so it keeps one, as
@@ -199,6 +226,15 @@ a round-robin pointer that never moves passes an owing node over, a FLUSH
 that drops later seeds breaks the response order, and a check that a
 timed-out seed never reached its instance fails as described above.
 
+Three alterations test the seed rule. An engine that may update a seed
+while another awaits confirmation breaks the one-updated-seed invariant.
+The trace sends two SEEDs to node 0. The first is updated, its credit
+returns in the next EMPTY slot, the second goes, and node 0 updates it
+before the first is confirmed. A timeout that leaves the updated seed in the
+engine breaks the one-place invariant right after one SEED is updated and
+timed out. A node that returns the credit at the confirmation, as in the
+older rule, breaks credit conservation at the first update.
+
 Decisions
 ---------
 
@@ -210,6 +246,12 @@ models:
 * A seed that has not been updated may still end with SEED_TIMEOUT while a
   FLUSH waits for the engine, because the transfer in progress completes and
   its wait count can reach the limit. Either way the seed has one outcome.
+* For the same reason, a seed that arrived before a FLUSH may be updated
+  while the FLUSH waits, and the engine then confirms it before the FLUSH
+  goes on.
+* A seed that was never updated times out only when no updated seed waits.
+  The transfer that times out an updated seed and the next seed with it is
+  taken as two steps, one for each seed.
 * A node puts its ready response into the request slot addressed to it
   before it stores the request, so a response never answers the request in
   the same slot.
@@ -233,8 +275,8 @@ specification, which the RTL tests must cover:
   data, tags and result codes of every slot
 * the second seed credit in the message model, where each node has one
 * the engine's own response output. The engine writes straight into the
-  node's response register, so a seed's credit cannot return before its
-  ERROR has been taken
+  node's response register
+* the engine's updated seed in the head and tail model
 * the wait limits as cycle counts, and the 48-slot bound on reserved slots
 * more than two nodes, and fair schedules, so no bound on how long a node
   waits for a free EMPTY slot

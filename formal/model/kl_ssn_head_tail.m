@@ -107,7 +107,9 @@ begin
     return;
   end;
 
-  -- Free seeds that the engine has finished
+  -- Free a seed at its update, or at a timeout without one. The engine's
+  -- updated seed holds no credit and is left out, because a free at any
+  -- header covers every wait for its confirmation.
   done := freed;
   if done > held[n] then
     done := held[n];

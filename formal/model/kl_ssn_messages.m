@@ -25,7 +25,6 @@ type
                      HOST_TIMEOUT };
   slot_kind_t: enum { FREE_EMPTY, RESERVED_EMPTY, REQUEST, NODE_RESPONSE,
                       HOST_RESPONSE };
-  seed_state_t: enum { WAITING, UPDATED };
 
   request_t: record
     kind: kind_t;
@@ -43,7 +42,6 @@ type
   -- An undefined id marks an empty seed entry, command or response register
   node_state_t: record
     seed_id: id_t;
-    seed_state: seed_state_t;
     command_id: id_t;
     command_left: owed_t;
     command_first: boolean;
@@ -61,6 +59,7 @@ var
   pointer: node_t;
   ring: array [position_t] of slot_t;
   nodes: array [node_t] of node_state_t;
+  updated: array [node_t] of array [id_t] of boolean;
   outcomes: array [id_t] of array [node_t] of owed_t;
   host_answered: array [id_t] of boolean;
 
@@ -170,6 +169,23 @@ begin
          & requests[nodes[n].command_id].kind = FLUSH;
 end;
 
+function updated_count(n: node_t): count_t;
+var count: count_t;
+begin
+  count := 0;
+  for id: id_t do
+    if updated[n][id] then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+function engine_clear(n: node_t): boolean;
+begin
+  return updated_count(n) = 0;
+end;
+
 function response_free(n: node_t): boolean;
 begin
   return isundefined(nodes[n].response_id);
@@ -178,13 +194,12 @@ end;
 function node_idle(n: node_t): boolean;
 begin
   return isundefined(nodes[n].seed_id) & isundefined(nodes[n].command_id)
-         & response_free(n) & nodes[n].credits = 0;
+         & response_free(n) & nodes[n].credits = 0 & engine_clear(n);
 end;
 
 procedure free_seed(n: node_t);
 begin
   undefine nodes[n].seed_id;
-  undefine nodes[n].seed_state;
   nodes[n].command_first := false;
   assert nodes[n].credits < CREDITS "node returns more credits than it holds";
   nodes[n].credits := nodes[n].credits + 1;
@@ -208,7 +223,6 @@ begin
   if requests[id].kind = SEED then
     assert isundefined(nodes[n].seed_id) "seed buffer overflow";
     nodes[n].seed_id := id;
-    nodes[n].seed_state := WAITING;
     nodes[n].command_first := !isundefined(nodes[n].command_id);
   else
     assert isundefined(nodes[n].command_id) "command register overflow";
@@ -372,6 +386,62 @@ begin
   return count;
 end;
 
+-- Count every place a seed can be for one node, its end included
+function seed_places(id: id_t; n: node_t): 0..8;
+var count: 0..8;
+begin
+  count := 0;
+  if id >= head() & id < sent then
+    count := count + 1;
+  end;
+  for p: position_t do
+    if !isundefined(ring[p].id) then
+      if ring[p].id = id then
+        if ring[p].kind = REQUEST & p <= n then
+          count := count + 1;
+        end;
+        if ring[p].kind = NODE_RESPONSE & ring[p].node = n then
+          count := count + 1;
+        end;
+        if ring[p].kind = HOST_RESPONSE then
+          count := count + 1;
+        end;
+      end;
+    end;
+  end;
+  if !isundefined(nodes[n].seed_id) then
+    if nodes[n].seed_id = id then
+      count := count + 1;
+    end;
+  end;
+  if updated[n][id] then
+    count := count + 1;
+  end;
+  if !response_free(n) then
+    if nodes[n].response_id = id then
+      count := count + 1;
+    end;
+  end;
+  if outcomes[id][n] != 0 then
+    count := count + 1;
+  end;
+  if host_answered[id] then
+    count := count + 1;
+  end;
+  return count;
+end;
+
+function seed_held_once(id: id_t; n: node_t): boolean;
+begin
+  if id >= sent then
+    return true;
+  end;
+  if requests[id].kind != SEED | !addressed(id, n) then
+    return true;
+  end;
+  return seed_places(id, n) = 1;
+end;
+
 function ring_room(): boolean;
 var count: 0..NODES + 1;
 begin
@@ -496,28 +566,25 @@ end;
 
 -- TDR engine and node work
 
--- The engine writes its response straight into the response register, so a
--- seed's credit returns only once its ERROR has been taken.
-
+-- The Update-DR frees the entry and owes the credit back at once. The engine
+-- keeps only the sequence number until the next seed-TDR capture confirms it.
+-- Updates may go on under a FLUSH, which covers the transfer in progress.
 ruleset n: node_t do
   rule "engine updates a seed"
-    seed_next(n) & response_free(n) & !flushing(n)
-    & nodes[n].seed_state = WAITING
+    seed_next(n) & response_free(n) & engine_clear(n)
   ==>
   begin
-    nodes[n].seed_state := UPDATED;
+    updated[n][nodes[n].seed_id] := true;
+    free_seed(n);
   end;
 end;
 
 -- The instance took the update or dropped it at its crossing
-ruleset n: node_t; took: boolean do
+ruleset n: node_t; id: id_t; took: boolean do
   rule "engine confirms a seed"
-    !isundefined(nodes[n].seed_id) & response_free(n)
-    & nodes[n].seed_state = UPDATED
+    updated[n][id] & response_free(n)
   ==>
-  var id: id_t;
   begin
-    id := nodes[n].seed_id;
     if took then
       assert outcomes[id][n] = 0 "seed delivered twice";
       for later: id_t do
@@ -528,16 +595,27 @@ ruleset n: node_t; took: boolean do
     else
       node_answer(n, id, SEED_LOST);
     end;
-    free_seed(n);
+    updated[n][id] := false;
+  end;
+end;
+
+-- PENDING outlasted the wait limit at the confirming capture
+ruleset n: node_t; id: id_t do
+  rule "engine times out an updated seed"
+    updated[n][id] & response_free(n)
+  ==>
+  begin
+    node_answer(n, id, SEED_TIMEOUT);
+    updated[n][id] := false;
   end;
 end;
 
 ruleset n: node_t do
 
-  -- PENDING or a full FIFO outlasted the node's wait limit, before or after
-  -- the update
-  rule "engine times out a seed"
-    seed_next(n) & response_free(n)
+  -- A full FIFO or PENDING outlasted the wait limit before the update. With a
+  -- seed awaiting confirmation, the waiting seed gives up only after it.
+  rule "engine times out a waiting seed"
+    seed_next(n) & response_free(n) & engine_clear(n)
   ==>
   begin
     node_answer(n, nodes[n].seed_id, SEED_TIMEOUT);
@@ -545,7 +623,7 @@ ruleset n: node_t do
   end;
 
   rule "engine answers a COLLECT read"
-    command_next(n) & response_free(n)
+    command_next(n) & response_free(n) & engine_clear(n)
     & requests[nodes[n].command_id].kind = COLLECT
   ==>
   begin
@@ -558,7 +636,7 @@ ruleset n: node_t do
   end;
 
   rule "node answers a CONFIG"
-    command_next(n) & response_free(n)
+    command_next(n) & response_free(n) & engine_clear(n)
     & requests[nodes[n].command_id].kind = CONFIG
   ==>
   begin
@@ -569,7 +647,7 @@ ruleset n: node_t do
   -- A seed that arrived after the FLUSH waits behind it like any seed
   rule "node flushes a seed"
     flushing(n) & !isundefined(nodes[n].seed_id) & !nodes[n].command_first
-    & nodes[n].seed_state = WAITING & response_free(n)
+    & response_free(n) & engine_clear(n)
   ==>
   begin
     node_answer(n, nodes[n].seed_id, SEED_FLUSHED);
@@ -578,7 +656,7 @@ ruleset n: node_t do
 
   rule "node answers a FLUSH"
     flushing(n) & (isundefined(nodes[n].seed_id) | nodes[n].command_first)
-    & response_free(n)
+    & response_free(n) & engine_clear(n)
   ==>
   begin
     node_answer(n, nodes[n].command_id, RESULT);
@@ -634,6 +712,7 @@ begin
     host_answered[id] := false;
     for n: node_t do
       outcomes[id][n] := 0;
+      updated[n][id] := false;
     end;
   end;
 end;
@@ -648,6 +727,18 @@ invariant "credits conserved"
 invariant "owed count matches outstanding responses"
   forall n: node_t do
     owed[n] = responses_for(n)
+  end;
+
+invariant "engine holds at most one updated seed"
+  forall n: node_t do
+    updated_count(n) <= 1
+  end;
+
+invariant "every seed is in exactly one place or has ended once"
+  forall n: node_t do
+    forall id: id_t do
+      seed_held_once(id, n)
+    end
   end;
 
 invariant "a quiescent network has answered every request"
