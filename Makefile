@@ -4,6 +4,8 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 BUILD := build
+# Run a command in one of the CPU slots that the CI targets share
+SLOT := python3 scripts/job_slots.py --
 RTL_F := rtl/kl_rtl.f
 MODELS_F := dv/models.f
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog
@@ -21,14 +23,15 @@ SSN_LINT := verilator --lint-only -Wall -Irtl --top-module kl_ssn_top rtl/kl_lin
 all: lint test elab
 
 # Per-landing CI
-# Lint, elaboration, formal and the mutants run beside the regression, whose
-# long single-threaded runs leave cores free. Coverage then reads the data
-# that the regression left. Every target runs even when an earlier one fails,
-# so one CI run reports on all of them.
+# The five targets start together and share one CPU slot per usable core
+# (scripts/job_slots.py), so a job waits for a free core instead of
+# stretching the wall-clock limits of the others. Coverage then reads the
+# data that the regression left. Every target runs even when an earlier one
+# fails, so one CI run reports on all of them.
 CI_PARALLEL := lint elab formal mutants-ci test
 
 ci:
-	@echo "ci: $(CI_PARALLEL) side by side"
+	@echo "ci: $(CI_PARALLEL) side by side on $$(nproc) cores"
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j $(words $(CI_PARALLEL)) $(addprefix timed-,$(CI_PARALLEL)) || status=1; \
 	$(MAKE) --no-print-directory timed-coverage || status=1; \
@@ -48,25 +51,25 @@ tables:
 # Lint the simulation build and the ASAP7 build
 lint:
 	@echo "lint: verilator -Wall, simulation build"
-	$(VERILATOR_LINT) -f $(RTL_F) -f $(MODELS_F)
+	$(SLOT) $(VERILATOR_LINT) -f $(RTL_F) -f $(MODELS_F)
 	@echo "lint: verilator -Wall, ASAP7 build"
-	$(VERILATOR_LINT) -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
+	$(SLOT) $(VERILATOR_LINT) -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
 	@echo "lint: slang, simulation build"
-	slang -Irtl --top kl_top -f $(RTL_F) -f $(MODELS_F)
+	$(SLOT) slang -Irtl --top kl_top -f $(RTL_F) -f $(MODELS_F)
 	@echo "lint: slang, ASAP7 build"
-	slang -Irtl --top kl_top -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
+	$(SLOT) slang -Irtl --top kl_top -DKL_ASAP7 -f $(RTL_F) syn/lint_cells.sv $(ASAP7_VERILOG)/fakeram7_128x64.sv $(ASAP7_VERILOG)/fakeram7_64x256.sv
 	@echo "lint: verilator -Wall, memory BIST simulation build"
-	$(MBIST_LINT) -f $(MBIST_RTL_F) -f $(MBIST_MODELS_F)
+	$(SLOT) $(MBIST_LINT) -f $(MBIST_RTL_F) -f $(MBIST_MODELS_F)
 	@echo "lint: verilator -Wall, memory BIST ASAP7 build"
-	$(MBIST_LINT) -DKL_ASAP7 -f $(MBIST_RTL_F) syn/lint_cells.sv $(MBIST_MACROS)
+	$(SLOT) $(MBIST_LINT) -DKL_ASAP7 -f $(MBIST_RTL_F) syn/lint_cells.sv $(MBIST_MACROS)
 	@echo "lint: slang, memory BIST simulation build"
-	slang -Irtl --top kl_mbist_top -f $(MBIST_RTL_F) -f $(MBIST_MODELS_F)
+	$(SLOT) slang -Irtl --top kl_mbist_top -f $(MBIST_RTL_F) -f $(MBIST_MODELS_F)
 	@echo "lint: slang, memory BIST ASAP7 build"
-	slang -Irtl --top kl_mbist_top -DKL_ASAP7 -f $(MBIST_RTL_F) syn/lint_cells.sv $(MBIST_MACROS)
+	$(SLOT) slang -Irtl --top kl_mbist_top -DKL_ASAP7 -f $(MBIST_RTL_F) syn/lint_cells.sv $(MBIST_MACROS)
 	@echo "lint: verilator -Wall, streaming-scan network"
-	$(SSN_LINT) -f $(SSN_RTL_F)
+	$(SLOT) $(SSN_LINT) -f $(SSN_RTL_F)
 	@echo "lint: slang, streaming-scan network"
-	slang -Irtl --top kl_ssn_top -f $(SSN_RTL_F)
+	$(SLOT) slang -Irtl --top kl_ssn_top -f $(SSN_RTL_F)
 	@echo "lint: passed"
 
 # Unit, model and top-level regression, leaving coverage data in build/coverage
@@ -84,11 +87,11 @@ coverage:
 
 # Structural checks on the elaborated design
 elab:
-	bash scripts/elab.sh
+	$(SLOT) bash scripts/elab.sh
 
-# SymbiYosys proofs at small sizes, four at a time
+# SymbiYosys proofs at small sizes, one per usable core
 formal:
-	python3 scripts/run_formal.py -j 4
+	python3 scripts/run_formal.py
 
 # ASAP7 synthesis with the stock OpenROAD flow, each block on its own
 synth: synth-lbist synth-mbist synth-ssn

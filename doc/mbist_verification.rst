@@ -328,8 +328,9 @@ Running the memory BIST tests
 -----------------------------
 
 ``make test`` runs the regression of both blocks. It builds the two
-testbenches side by side, then runs the unit benches and every entry of the
-lists on ``KL_JOBS`` workers, and prints one line per run and
+testbenches side by side while the unit benches run, starts the entries of
+each list as soon as its testbench is built, uses one worker per usable core
+(or ``KL_JOBS``), and prints one line per run and
 ``N passed, M failed`` at the end. The memory BIST runs are named with the
 prefix ``mbist_`` and their plusargs, for example
 ``mbist_repair_random_mem_1_trials_72_seed_4``. To run some of them, give
@@ -340,8 +341,9 @@ their names or their test names::
 
 Note that ``registers``, ``illegal_config`` and ``test_enable`` are LBIST
 tests as well, so give them with the prefix (``mbist_registers``) or both
-blocks will run. ``--build-only`` builds the LBIST testbench alone, and
-``--no-build`` reuses the testbenches of the last build.
+blocks will run. ``--build-only`` builds the top-level testbenches, or only
+those you name (``top``, ``mtop`` or ``ssn``), and ``--no-build`` reuses the
+testbenches of the last build.
 
 You can also run the binary from the repository root::
 

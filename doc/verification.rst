@@ -506,8 +506,8 @@ Unit benches
 Every unit has its own testbench in ``dv/unit/<unit>``, built and run by the
 ``run.sh`` beside it. ``scripts/run_tests.py`` runs each of these scripts,
 the model self-test and the four-state X test as the entry
-``unit_<directory>`` (for example ``unit_regs`` or ``unit_xtb``) before the
-top-level tests. A script must exit with 0 and end with a
+``unit_<directory>`` (for example ``unit_regs`` or ``unit_xtb``) while the
+top-level testbenches build. A script must exit with 0 and end with a
 ``N passed, M failed`` line in which N is greater than 0 and M is 0.
 
 .. list-table::
@@ -1092,18 +1092,65 @@ Continuous integration
 
 ``make ci`` is the test command of the repository, and ``.ci/run`` calls it
 on a clean clone. It starts ``make lint``, ``make elab``, ``make formal``,
-``make mutants-ci`` and ``make test`` together, because the long
-single-threaded runs of the regression leave cores free, and then runs
+``make mutants-ci`` and ``make test`` together, and then runs
 ``make coverage`` on the data that the regression left. Every target runs
 even when an earlier one fails, each prints ``ci: <target> passed in <n> s``
 or ``FAILED``, and ``make ci`` fails when any of them fails. Every target can
 also be run alone.
 
+The five targets share the cores through ``scripts/job_slots.py``, which
+keeps one lock file per usable core in ``build/slots``. The usable cores are
+those the process may run on (``os.sched_getaffinity``), so a run under
+``taskset -c 0,1`` gets two slots. Every Verilator build, test run, unit
+bench, proof and mutant row holds a slot while it runs, and a build or a
+proof with several tasks takes more when they are free. A job that waits for
+a slot has not started its wall-clock limit, so a small machine makes CI
+longer but does not make a test or a proof time out. The LBIST testbench
+build, the key-on run, the capture count faults and the mutant proofs ask
+for a slot more often than the rest, because each of them bounds its
+target. ``KL_JOBS`` caps the workers of one target, and the slots are shared
+whatever it is set to.
+
 The regression is built once, with coverage, and the same build runs every
-test. ``scripts/run_tests.py`` starts the runs marked ``+long`` in
-``regression.list`` first, because the key-on run bounds the regression.
-``KL_JOBS`` sets the number of parallel runs and the build jobs, and
-``KL_COVERAGE=0`` builds the top-level testbench without coverage.
+test. ``scripts/run_tests.py`` starts the unit benches at once and the tests
+of each top-level testbench as soon as that testbench is built, the runs
+marked ``+long`` in ``regression.list`` first, because the key-on run bounds
+the regression. ``KL_COVERAGE=0`` builds the top-level testbenches without
+coverage. A streaming-scan testbench joins the regression when
+``dv/ssn/tb.f`` and ``dv/tests/cases/ssn_regression.list`` exist. It is
+built from ``rtl/kl_ssn_rtl.f``, ``rtl/kl_rtl.f``, ``dv/models.f`` and
+``dv/ssn/tb.f`` into ``build/ssn_tb/obj``, its runs are named with the prefix
+``ssn_``, and their coverage data is listed in
+``build/coverage/runs_ssn.txt``.
+
+Verilator places every test of ``kl_tb`` in one coroutine of about 120,000
+lines, which GCC needed about ten minutes to optimize. The builds go through
+``scripts/verilator_build.py``, which compiles any coroutine of more than
+20,000 lines without optimization and every other file as Verilator does.
+The capture count faults use the same script for their second testbench.
+
+``make mutants-ci`` applies each row of ``dv/mutants.tsv`` whose unit is
+listed in ``dv/tests/cases/mutant_units.list`` to a copy of ``rtl/``, ``dv/``
+and ``scripts/`` in ``build/mutants/<row>``, and runs the row's test there
+without coverage. A row whose test is a unit bench rebuilds that bench
+alone. A row whose test is a top-level test rebuilds its whole testbench, so
+the unmutated testbench is built once before those rows start
+(``build/mutants/seed_<bench>``), and they fail when it does not build. The
+builds go through ccache, with the cache in ``build/ccache``, and the
+top-level testbenches of the mutant runs are built with one C++ file per
+generated file (``--output-groups 0``), so a mutant build compiles only the
+files that its line changes. The rows of the unit benches are taken in turns
+across the units, so the first build of a bench fills the cache before the
+next row of that bench starts. The equivalence proofs of
+``dv/tests/cases/mutant_equivalences.list`` start first, and each waits until
+all of its tasks have a slot, because its time limit covers the whole proof.
+
+Each block draws its rows once with ``shuf``, half of them on lines of
+control logic: 30 rows for each of the LBIST and memory BIST blocks, and 20
+for the streaming-scan network, whose units are ``kl_ssn_host``,
+``kl_ssn_node`` and ``kl_ssn_tdr``. ``python3 scripts/mutants.py draw
+--block ssn`` appends its rows with numbers that follow the last row, and
+fails without drawing when the units have too few candidate lines.
 
 The top-level build passes ``--unroll-count 400`` to Verilator, so the loop
 over the 400 chains in the compactor of ``kl_sig`` is unrolled and its table

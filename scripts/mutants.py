@@ -12,6 +12,8 @@ import subprocess
 import sys
 import time
 
+import job_slots
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "tests", "cases", "mutant_units.list")
@@ -23,22 +25,31 @@ EQUIVALENCES = os.path.join(ROOT, "dv", "tests", "cases", "mutant_equivalences.l
 PROOFS = os.path.join(ROOT, "formal", "mutant_eq")
 PROOF_WORK = os.path.join(ROOT, "build", "mutant_eq")
 PROOF_TIMEOUT = 1800
-# Each block draws its own 30 rows across its own units
+# Each block draws its own rows across its own units
 BLOCKS = {
     "lbist": {
         "units": ["kl_regs", "kl_part", "kl_seq", "kl_prpg", "kl_xmask", "kl_sig", "kl_diag"],
         "top": "kl_top",
         "files": ["-f", "rtl/kl_rtl.f", "-f", "dv/models.f"],
+        "total": 30,
     },
     "mbist": {
         "units": ["kl_mbist_regs", "kl_mbist_ctrl", "kl_mbist_march", "kl_mbist_bira",
                   "kl_mbist_collar"],
         "top": "kl_mbist_top",
         "files": ["-f", "rtl/kl_mbist_rtl.f", "-f", "dv/mbist/lint_models.f"],
+        "total": 30,
+    },
+    "ssn": {
+        "units": ["kl_ssn_host", "kl_ssn_node", "kl_ssn_tdr"],
+        "top": "kl_ssn_top",
+        "files": ["-f", "rtl/kl_ssn_rtl.f"],
+        "total": 20,
     },
 }
 UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
-TOTAL = 30
+# Prefixes of the top-level tests of each testbench, as run_tests.py names them
+BENCH_PREFIXES = (("mbist_", "mtop"), ("ssn_", "ssn"))
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
 # Fixed operator list: name, pattern, replacement (first match on the line)
@@ -133,13 +144,17 @@ def draw(block):
         log(f"{TABLE} already holds {len(existing)} rows; later draws only add rows")
     have = {(r["file"], int(r["line"])) for r in existing}
     units = BLOCKS[block]["units"]
-    need = TOTAL - sum(1 for r in existing if r["unit"] in units)
+    need = BLOCKS[block]["total"] - sum(1 for r in existing if r["unit"] in units)
     if need <= 0:
         log(f"{block}: table complete, nothing drawn")
         return 0
     pool = [c for c in candidates(units) if (c[0], c[1]) not in have]
     control = [c for c in pool if c[2] == "control"]
     data = [c for c in pool if c[2] == "data"]
+    if len(control) < (need + 1) // 2 or len(data) < need // 2:
+        log(f"{block}: {len(control)} control and {len(data)} data lines in "
+            f"{', '.join(units)}, too few for {need} rows, so nothing is drawn")
+        return 1
     # The LBIST rows were drawn with the tags alone, so they keep them
     tag = "" if block == "lbist" else f"{block}-"
     picks = (shuf_pick(control, (need + 1) // 2, tag + "control")
@@ -230,12 +245,53 @@ def apply(row, tree):
     return True
 
 
-def run_row(row):
-    tree = os.path.join(WORK, row["id"])
+def copy_tree(tree):
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for item in ("rtl", "dv", "scripts"):
         shutil.copytree(os.path.join(ROOT, item), os.path.join(tree, item))
+
+
+def test_env(count):
+    # Coverage is not read from a mutant run, so build without it
+    env = job_slots.child_env(count, job_slots.compiler_cache_env())
+    env["KL_COVERAGE"] = "0"
+    return env
+
+
+def bench_of(test):
+    if not test.startswith("unit_"):
+        return next((kind for prefix, kind in BENCH_PREFIXES if test.startswith(prefix)), "top")
+    return None
+
+
+def seed_bench(kind):
+    """Build the unmutated testbench once, so that every mutant build reuses its unchanged files."""
+    tree = os.path.join(WORK, f"seed_{kind}")
+    copy_tree(tree)
+    with job_slots.hold(job_slots.jobs(), urgent=True) as count:
+        start = time.time()
+        cmd = [sys.executable, "scripts/run_tests.py", "--build-only", kind]
+        result = subprocess.run(cmd, cwd=tree, capture_output=True, text=True, env=test_env(count))
+    with open(os.path.join(WORK, f"seed_{kind}.log"), "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    log(f"unmutated {kind} testbench {'built' if result.returncode == 0 else 'failed to build'} "
+        f"in {time.time() - start:.0f} s")
+    return result.returncode == 0
+
+
+def run_row(row, seeds=None):
+    # Wait for the unmutated build of the row's testbench before taking a slot
+    bench = bench_of(row["test"])
+    if seeds and bench in seeds and not seeds[bench].result():
+        return row["id"], "not run, the unmutated testbench does not build", 0.0
+    with job_slots.hold() as count:
+        return run_row_in_slot(row, count)
+
+
+def run_row_in_slot(row, count):
+    tree = os.path.join(WORK, row["id"])
+    copy_tree(tree)
     if not apply(row, tree):
         return row["id"], "line gone", 0.0
     start = time.time()
@@ -250,14 +306,12 @@ def run_row(row):
         return row["id"], "does not build", time.time() - start
 
     cmd = [sys.executable, "scripts/run_tests.py", "--only", row["test"]]
-    # Coverage is not read from a mutant run, so build without it
-    env = dict(os.environ, KL_JOBS="2", KL_COVERAGE="0")
-    result = subprocess.run(cmd, cwd=tree, capture_output=True, text=True, env=env)
+    result = subprocess.run(cmd, cwd=tree, capture_output=True, text=True, env=test_env(count))
     output = result.stdout + result.stderr
     with open(os.path.join(WORK, f"{row['id']}.log"), "w", encoding="utf-8") as handle:
         handle.write(output)
     # Read the test's own log too, because a bench that fails to build is no kill
-    for label in (row["test"], "mbist_" + row["test"]):
+    for label in [row["test"]] + [prefix + row["test"] for prefix, _ in BENCH_PREFIXES]:
         test_log = os.path.join(tree, "build", "logs", f"{label}.log")
         if os.path.exists(test_log):
             with open(test_log, encoding="utf-8", errors="replace") as handle:
@@ -337,18 +391,23 @@ def prove_row(row, proof):
     for entry in os.listdir(PROOFS):
         shutil.copy(os.path.join(PROOFS, entry), work)
     name = os.path.basename(config)
-    cmd = ["eqy" if kind == "eqy" else "sby", "-f", "-j", "2", name]
-    try:
-        output, returncode, timed_out = run_proof_tool(cmd, work)
-    except OSError as exc:
-        output, returncode, timed_out = f"cannot run {cmd[0]}: {exc}\n", None, False
+    with open(config, encoding="utf-8") as handle:
+        tasks = re.search(r"^\[tasks\]\n((?:[ \t]*\w+[ \t]*\n)+)", handle.read(), re.M)
+    expected = len(tasks.group(1).split()) if tasks else 1
+
+    # Run the tasks side by side, each in a slot of its own, because the time
+    # limit covers the whole proof
+    with job_slots.hold(max(2 if kind == "eqy" else 1, expected), urgent=True,
+                        together=True) as count:
+        cmd = ["eqy" if kind == "eqy" else "sby", "-f", "-j", str(count), name]
+        try:
+            output, returncode, timed_out = run_proof_tool(cmd, work)
+        except OSError as exc:
+            output, returncode, timed_out = f"cannot run {cmd[0]}: {exc}\n", None, False
     with open(log_path, "w", encoding="utf-8") as handle:
         handle.write(output)
 
     # Pass only when every task reports PASS and the tool exits cleanly
-    with open(config, encoding="utf-8") as handle:
-        tasks = re.search(r"^\[tasks\]\n((?:[ \t]*\w+[ \t]*\n)+)", handle.read(), re.M)
-    expected = len(tasks.group(1).split()) if tasks else 1
     done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
     if timed_out:
         status = "time-out"
@@ -387,20 +446,31 @@ def run(ci_only, block=None, only=None):
     proofs = read_equivalences()
 
     # Start the proofs first, because a pdr run slows down most on a loaded machine
-    rows = sorted(rows, key=lambda row: row["id"] not in proofs)
+    proved_rows = [row for row in rows if row["id"] in proofs]
+    tested_rows = [row for row in rows if row["id"] not in proofs]
 
-    # Prove a listed row equivalent instead of running its test
-    def run_one(row):
-        if row["id"] in proofs:
-            return prove_row(row, proofs[row["id"]])
-        return run_row(row)
+    # Take the rows of a unit bench in turns across units, so that the first
+    # build of each bench is done before the next mutant of that unit reuses it
+    seen = {}
+    for row in tested_rows:
+        seen[row["test"]] = seen.get(row["test"], 0) + 1
+        row["turn"] = seen[row["test"]]
+    tested_rows.sort(key=lambda row: (bench_of(row["test"]) is not None, row["turn"]))
+    benches = sorted({bench_of(row["test"]) for row in tested_rows} - {None})
 
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = job_slots.jobs()
+    log(f"{len(rows)} rows on {workers} workers, sharing {job_slots.cores()} CPU slots")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for mutant, outcome, seconds in pool.map(run_one, rows):
+        futures = [pool.submit(prove_row, row, proofs[row["id"]]) for row in proved_rows]
+        # A top-level test needs its whole testbench rebuilt for each mutant
+        seeds = {kind: pool.submit(seed_bench, kind) for kind in benches}
+        futures += [pool.submit(run_row, row, seeds) for row in tested_rows]
+        for future in concurrent.futures.as_completed(futures):
+            mutant, outcome, seconds = future.result()
             log(f"{mutant}: {outcome} ({seconds:.0f} s)")
             results.append((mutant, outcome))
+    results.sort(key=lambda result: int(result[0][1:]))
     waived = read_waivers(read_table())
     for mutant, outcome in results:
         if outcome == "survived" and mutant in waived:

@@ -10,6 +10,8 @@ import subprocess
 import sys
 import time
 
+import job_slots
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FORMAL = os.path.join(ROOT, "formal")
 BUILD = os.path.join(ROOT, "build", "formal")
@@ -111,15 +113,19 @@ def proof_depth(sby_path):
 def run_proof(name):
     sby_path = os.path.join(FORMAL, f"{name}.sby")
     workdir = os.path.join(BUILD, name)
-    start = time.time()
     # A proof with several tasks gets one work folder per task, and passes
     # only when every task passes
     with open(sby_path, encoding="utf-8") as handle:
-        tasks = re.search(r"^\[tasks\]", handle.read(), re.M) is not None
-    cmd = ["sby", "-f", "--prefix" if tasks else "-d", workdir, sby_path]
+        tasks = re.search(r"^\[tasks\]\n((?:[ \t]*\w+[ \t]*\n)+)", handle.read(), re.M)
+    start = time.time()
     try:
-        result = subprocess.run(cmd, cwd=FORMAL, capture_output=True, text=True,
-                                timeout=PROOF_TIMEOUT)
+        # Run each task in a slot of its own where one is free, and start the
+        # time limit once the proof holds its slots
+        with job_slots.hold(len(tasks.group(1).split()) if tasks else 1) as count:
+            cmd = ["sby", "-f", "-j", str(count), "--prefix" if tasks else "-d", workdir, sby_path]
+            start = time.time()
+            result = subprocess.run(cmd, cwd=FORMAL, capture_output=True, text=True,
+                                    timeout=PROOF_TIMEOUT)
         output = result.stdout + result.stderr
         done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
         failing = [status for status in done if status != "PASS"]
@@ -143,7 +149,8 @@ def run_proof(name):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("proofs", nargs="*", help="run only these proofs, or shell patterns such as mbist_*")
-    parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("KL_JOBS", "4")))
+    parser.add_argument("-j", "--jobs", type=int, default=job_slots.jobs(),
+                        help="parallel proofs, the number of usable cores by default")
     args = parser.parse_args()
 
     os.environ["TMPDIR"] = "/tmp"

@@ -56,7 +56,7 @@ grep -q "^${build}/kl_cc_bfm.sv\$" "${build}/tb.f" || give_up "dv/tb.f does not 
 # Build the testbench on the copy with the options of the regression
 echo "run.sh: building the testbench with the faulty model in ${build}"
 start=${SECONDS}
-verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+python3 scripts/verilator_build.py --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
   -Irtl -f rtl/kl_rtl.f -f dv/models.f -f "${build}/tb.f" \
   --top-module kl_tb -Mdir "${build}/obj" -j "${KL_JOBS:-2}" \
   > "${build}/build.log" 2>&1 || {

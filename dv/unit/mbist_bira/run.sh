@@ -8,7 +8,7 @@ mkdir -p "$build" "$root/build/coverage"
 cd "$root"
 
 echo "mbist_bira: building in build/mbist_bira"
-verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -j 2 --timescale 1ns/1ps \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --output-groups 0 --timing --assert -Wall -j "${KL_JOBS:-2}" --timescale 1ns/1ps \
   -Irtl -Idv/unit --top-module tb_kl_mbist_bira -Mdir "$build" -o Vtb_kl_mbist_bira \
   rtl/kl_lint.vlt rtl/kl_mbist_pkg.sv rtl/kl_mbist_bira_sub.sv rtl/kl_mbist_bira.sv \
   dv/unit/mbist_bira/tb_kl_mbist_bira.sv >"$build/build.log" 2>&1 || {

@@ -8,7 +8,7 @@ mkdir -p "$build" "$root/build/coverage"
 cd "$root"
 
 echo "mbist_collar: building in build/mbist_collar"
-verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -j 2 --timescale 1ns/1ps \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --output-groups 0 --timing --assert -Wall -j "${KL_JOBS:-2}" --timescale 1ns/1ps \
   -Irtl -Idv/unit --top-module tb_kl_mbist_collar -Mdir "$build" -o Vtb_kl_mbist_collar \
   rtl/kl_lint.vlt rtl/kl_mbist_pkg.sv rtl/kl_sync.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.sv \
   rtl/kl_mbist_extract.sv rtl/kl_mbist_collar.sv \

@@ -8,7 +8,7 @@ mkdir -p "$build" "$root/build/coverage"
 cd "$root"
 
 echo "part: building in build/part"
-verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -j "${KL_JOBS:-0}" --timescale 1ns/1ps \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --output-groups 0 --timing --assert -Wall -j "${KL_JOBS:-2}" --timescale 1ns/1ps \
   -Irtl -Idv/unit --top-module tb_kl_part -Mdir "$build" -o Vtb_kl_part \
   rtl/kl_lint.vlt rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_sync.sv rtl/kl_part.sv \
   dv/unit/part/tb_kl_part.sv >"$build/build.log" 2>&1 || {

@@ -11,7 +11,7 @@ sources=(rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.s
   dv/models/fakeram7_64x256.sv rtl/kl_prpg.sv dv/unit/prpg/tb_kl_prpg.sv)
 
 echo "run.sh: building tb_kl_prpg with Verilator in build/prpg"
-verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --output-groups 0 --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
   --top-module tb_kl_prpg --Mdir "${build}/obj" -o tb_kl_prpg "${sources[@]}" \
   > "${build}/build.log" 2>&1 || {
   tail -40 "${build}/build.log"

@@ -5,7 +5,7 @@ set -euo pipefail
 build=build/regs
 mkdir -p "$build" build/coverage
 echo "regs: building"
-verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -j "${KL_JOBS:-8}" -CFLAGS -O1 --output-split 3000 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --timescale 1ps/1ps \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --output-groups 0 --timing --assert -j "${KL_JOBS:-2}" -CFLAGS -O1 --output-split 3000 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --timescale 1ps/1ps \
   -Irtl -Idv/unit -Idv/unit/regs \
   --top-module tb_kl_regs --Mdir "$build/obj" -o tb_kl_regs \
   rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_regs_pkg.sv rtl/kl_sync.sv rtl/kl_clock_gate.sv \

@@ -8,7 +8,7 @@ mkdir -p "$build" "$root/build/coverage"
 cd "$root"
 
 echo "seq: building in build/seq"
-verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -j 0 --timescale 1ns/1ps \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --output-groups 0 --timing --assert -j "${KL_JOBS:-2}" --timescale 1ns/1ps \
   -Irtl -Idv/unit --top-module tb_kl_seq -Mdir "$build" -o Vtb_kl_seq \
   rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_seq.sv dv/unit/seq/tb_kl_seq.sv >"$build/build.log" 2>&1 || {
   cat "$build/build.log"

@@ -10,7 +10,7 @@ cd "${root}"
 sources=(rtl/kl_pkg.sv rtl/kl_tables_pkg.sv rtl/kl_clock_gate.sv rtl/kl_sig.sv dv/unit/sig/tb_kl_sig.sv)
 
 echo "run.sh: building tb_kl_sig with Verilator in build/prpg/sig"
-verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --output-groups 0 --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
   --top-module tb_kl_sig --Mdir "${build}/obj" -o tb_kl_sig "${sources[@]}" \
   > "${build}/build.log" 2>&1 || {
   tail -40 "${build}/build.log"

@@ -12,7 +12,7 @@ sources=(rtl/kl_pkg.sv rtl/kl_clock_gate.sv rtl/kl_ram_sp.sv rtl/kl_tbl_seq.sv d
 
 # Verilator runs the assertions
 echo "run.sh: building tb_kl_xmask with Verilator in build/xmask"
-verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
+verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --output-groups 0 --timing --assert -Wall -Wno-fatal -Irtl -Idv/unit \
   --top-module tb_kl_xmask --Mdir "${build}/obj" -o tb_kl_xmask "${sources[@]}" \
   > "${build}/build.log" 2>&1 || {
   tail -40 "${build}/build.log"

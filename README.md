@@ -176,7 +176,8 @@ controller units once and a `kl_mbist_collar` beside each macro, as
 The tools are Verilator 5, slang, Yosys with read_slang, Verible, Icarus
 Verilog 13, SymbiYosys with yices and abc, and the OpenROAD flow scripts in
 `$FLOW_HOME`. The signature check needs galois 0.4.11, which `.ci/run`
-installs with pip. `make grade` needs Python 3.12 or later, because kyupy
+installs with pip. The builds use ccache when it is on the path, and
+`.ci/run` installs it with apt-get. `make grade` needs Python 3.12 or later, because kyupy
 0.0.6 does not install on 3.11; it builds its own virtual environment with
 kyupy and numpy under `build/grade`.
 
@@ -189,7 +190,10 @@ make ci
 It starts `make lint`, `make elab`, `make formal`, `make mutants-ci` and
 `make test` side by side, then runs `make coverage` on the data that the
 regression left, and prints the time of each. It fails when any of them
-fails.
+fails. The targets share one CPU slot per usable core (the cores that
+`nproc` reports), so every build, test, proof and mutant waits for a free
+core instead of slowing down the others. `KL_JOBS` caps the workers of one
+target.
 
 | Target | What it does |
 |---|---|
