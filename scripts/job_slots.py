@@ -100,7 +100,7 @@ def hold(want=1, urgent=False, together=False):
                 handles.append(handle)
         if not together or len(handles) >= min(want, total):
             break
-        time.sleep(0.1)
+        time.sleep(0.02)
     try:
         yield len(handles)
     finally:
