@@ -269,17 +269,20 @@ def main():
         futures = []
         for kind, name, cmd in items:
             log_path = os.path.join(BUILD, "logs", f"{name}.log")
-            future = pool.submit(run_one, kind, name, cmd, log_path)
+            # A long run skips the queue and waits for the next free slot
+            queue = long_pool if "+long" in cmd else pool
+            future = queue.submit(run_one, kind, name, cmd, log_path)
             future.add_done_callback(lambda done, name=name: report(done, name))
             futures.append(future)
         return futures
 
     # Start the unit benches at once and each top-level list when its
-    # testbench is built, the long runs first, because the slowest one
-    # bounds the regression
+    # testbench is built, because the slowest run bounds the regression
     kinds = [kind for kind in BENCHES if any(item[0] == kind for item in work)]
+    long_runs = sum(1 for item in work if "+long" in item[2])
     log(f"running {len(work)} tests on {jobs()} workers")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs()) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs()) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, long_runs)) as long_pool:
         units = sorted((item for item in work if item[0] == "unit"),
                        key=lambda item: item[1] not in LONG_TIMEOUTS)
         futures = submit(pool, units)
@@ -288,8 +291,7 @@ def main():
                         for kind in kinds}
             for done in concurrent.futures.as_completed(building):
                 kind = building[done]
-                items = sorted((item for item in work if item[0] == kind),
-                               key=lambda item: "+long" not in item[2])
+                items = [item for item in work if item[0] == kind]
                 if done.result():
                     futures += submit(pool, items)
                 else:
