@@ -7,9 +7,10 @@ import sys
 
 import job_slots
 
-# GCC needs about ten minutes to optimize the coroutine that holds every test
-# of kl_tb, and the test code is not where a run spends its time, so a
-# coroutine longer than this many lines is compiled without optimization
+# GCC needs about twelve minutes of CPU time to optimize the coroutine that
+# holds every test of kl_tb, and under one minute without optimization, and a
+# run spends little of its time there, so a coroutine longer than this many
+# lines is compiled without optimization
 LONG_COROUTINE = 20000
 
 
