@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below was shown with a failing
 case, and the plan was fixed before the RTL was written. A second reading of
-the plan added the three SR rows. DR-12 to DR-15 were found in the RTL later,
+the plan added the three PR rows. DR-12 to DR-15 were found in the RTL later,
 LR-1 in the first layout and the FR rows by the formal proofs, and each was
 fixed there. The last column names the test or run that
 covers the finding today.
@@ -101,21 +101,21 @@ covers the finding today.
      - The fault grading, the verdict runs and the miters have their own make
        target. The key-on run uses ring-buffer chain models in Verilator.
      - ``make grade`` prints its runtime; the key-on run ``measure_keyon`` runs in Verilator with ring chains
-   * - SR-1
+   * - PR-1
      - A manufacturing set of 1,000 patterns with a TAP seed each needs
        SEED_COUNT = 1,000, which the 64-seed limit refused.
      - medium
      - In deterministic mode SEED_COUNT may be 1 to 2^20. The limit of 64
        applies only to the seed table.
      - unit bench ``unit_regs`` (SEED_COUNT up to 2^20 legal in deterministic mode, above 64 refused in table mode) and top test ``tap_seed_stream`` (1,024 TAP seeds, one per pattern)
-   * - SR-2
+   * - PR-2
      - A TCK reset asynchronously clears the core half of the crossing while
        the FIFO pointers it feeds keep running, so a seed can be half written.
      - medium
      - Each half of the crossing is reset only by its own domain. The other
        domain's reset arrives as a synchronized clear between commands.
      - unit bench ``unit_regs`` (core reset alone and TCK reset alone in mid-traffic)
-   * - SR-3
+   * - PR-3
      - After a quiesce timeout a late acknowledge still in flight is taken as
        the answer to the next start's request.
      - medium
@@ -340,3 +340,80 @@ findings are the MR rows.
        load without verify, 8 and 10 cycles), and the repair tests, which
        compare the fall of ``mem_req_o`` after runs with a verify test with
        the model
+
+Streaming-scan network
+----------------------
+
+The plan of the streaming-scan network was reviewed once before its design,
+by a reviewer who had the requirements, the plan and the LBIST block's TDR
+specification. The budgets held (60 % of the ring at the full seed rate, a
+credit loop of about 40 cycles, COLLECT of 64 intervals in about 10,000
+cycles). The four findings are the SR rows. The specification takes each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - A READ that waits past the node's wait limit is reported as a
+       timeout, the next command is updated while the READ is still in
+       flight and dropped, and the next capture shows the READ's result as
+       the command's own. The same happens when the chip TAP takes the port
+       between an update and its result capture, and a seed dropped by a
+       core reset shows only in OVERRUN, which an access capture can clear.
+     - high
+     - Every Update-DR needs PENDING = 0 in the capture of its own transfer.
+       A seed or command counts as delivered only when TAP_SEED_COUNT or
+       TAP_CMD_COUNT went up by exactly one, and anything else is reported
+       as lost or dropped. A capture confirms the last seed, and the port
+       changes hands only between whole accesses.
+     - top tests ``sr1_timeout_then_start``, ``inst_core_reset_push``,
+       ``inst_core_reset_cmd``, ``inst_tap_reset`` and ``ssn_en_fall_cmd``
+       (the chip TAP reads between a command and its result); unit bench
+       ``unit_ssn_tdr`` (dropped updates, delayed and stuck PENDING, core
+       and TAP resets of the TDR model)
+   * - SR-2
+     - An instance running from its seed table keeps its TAP seed FIFO full.
+       The seed in the engine retries forever, FLUSH drops only the two
+       buffered seeds, the tester resends from TAP_SEED_COUNT, and the stale
+       seed enters first when room appears.
+     - high
+     - A seed keeps its buffer entry and its credit until its Update-DR, so
+       FLUSH drops a seed that is still retrying with an ERROR, and the
+       node's wait limit covers a FIFO that stays full. The review asked for
+       the entry to be kept until the confirmation. That made two credits
+       too few for the seed rate (146 edges a seed with all eight nodes
+       streaming), and an updated seed cannot enter late, so the entry is
+       freed at the update and the engine keeps only its sequence number
+       until the confirmation.
+     - top tests ``fifo_full_engine`` (full FIFO, FLUSH, resend, and the
+       run's signatures against the model) and ``flush``; unit bench
+       ``unit_ssn_tdr`` (SEED_TIMEOUT with a full FIFO)
+   * - SR-3
+     - A node gets SEED s0, SEED s1 and WRITE START. The engine alternates,
+       so the instance sees s0, START, s1, and RESULT(START) overtakes the
+       ERROR of s1.
+     - medium
+     - The engine serves seeds and commands in arrival order and confirms a
+       seed before a command. Only the host's own ERRORs are ordered apart.
+     - top tests ``order_seed_start`` and ``order_seed_read`` (the order of
+       the updates at the instance port and of the responses at the sink)
+   * - SR-4
+     - Node 6 drives Update-DR of a seed and ``rst_ni`` falls 0.1 ns before
+       the next tck edge. The outputs fall inside the instance's setup
+       window while its TCK domain runs on, and the previous seed can be
+       taken twice.
+     - medium
+     - The instance-side outputs and the port select are flops with a reset
+       that is synchronized to ``tck_i`` in assertion and release, and their
+       inputs go idle as soon as the reset is asserted, so they change only
+       on tck edges.
+     - top tests ``net_reset_seed_sweep`` and ``net_reset_access_sweep``
+       (a reset at every cycle of a transfer, the counters and the values
+       checked after it); unit bench ``unit_ssn_tdr`` (the outputs sampled
+       between edges at every reset point)

@@ -57,9 +57,9 @@ BENCHES = {
         "sources": [
             "--unroll-count", "400", "--unroll-stmts", "60000",
             "-Irtl", "-f", "rtl/kl_ssn_rtl.f", "-f", "rtl/kl_rtl.f", "-f", "dv/models.f",
-            "-f", "dv/ssn/tb.f",
+            "-f", "dv/ssn/tb.f", "dv/ssn/tb/kl_ssn_tb.vlt",
         ],
-        "coverage": "dv/tb/kl_coverage.vlt",
+        "coverage": "dv/ssn/tb/kl_ssn_coverage.vlt",
     },
 }
 # Coverage run lists, one per block, chosen by the run's name

@@ -1,7 +1,7 @@
 # Konya-LBIST
 
 Konya-LBIST is the design-for-test IP of an automotive SoC with eight core
-partitions. It holds two blocks, each usable on its own, written in
+partitions. It holds three blocks, each usable on its own, written in
 SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz (TCK):
 
 - The LBIST block (`kl_top`), release 1.1 (ID register 0x4B4C0101): an
@@ -12,6 +12,12 @@ SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz (TCK):
 - The memory BIST block (`kl_mbist`), release 1.1 (ID register 0x4B4D0101),
   its first release: a March-based memory BIST controller with built-in
   redundancy analysis and repair for ASAP7 SRAM macros.
+- The streaming-scan network (`kl_ssn`), in work for release 1.2 (ID
+  register 0x4B530102): a packetized 16-bit ring on the test clock that
+  delivers seeds to eight LBIST instances through their TDRs and collects
+  their results and interval signatures. It is not released yet: its
+  coverage report, formal proofs, gate-level runs and layout are still to
+  come (see the known issues).
 
 ## LBIST block
 
@@ -138,6 +144,55 @@ spare IOs).
 - Every synchronous input, the functional ports included, is registered on
   the falling edge of `clk_i`, as in the LBIST block.
 
+## Streaming-scan network
+
+The network carries the tester's slots around one ring of a host and eight
+nodes. The host sends a six-word slot every six cycles, and each node drives
+the two TDRs of its LBIST instance in place of the chip TAP, so all eight
+instances take seeds at once. Seeds are credit-based, each node holds one
+command at a time, and responses travel in empty slots that the host
+schedules, some of them reserved for nodes that owe responses.
+
+```
+   source (16 b, first, valid/ready)                sink (16 b, first, valid)
+        |                                                   ^
+   +----v------------------- kl_ssn_host -------------------+-----+
+   | framing, two slot buffers, credits,   tail: credits,         |
+   | owed responses, slot schedule,        responses, strays      |
+   | host registers, wait limit, err_o                            |
+   +----+----------------------------------------------------^----+
+        | ring: 16-bit word and first bit, one register a hop     |
+        v                                                         |
+   +-----------+    +-----------+              +-----------+      |
+   | kl_ssn_   |--->| node 1    |---- ... ---->| node 7    |------+
+   | node 0    |    +-----------+              +-----------+
+   | (kl_ssn_  |
+   |  tdr)     |---> TDR port of LBIST instance 0, or the chip TAP
+   +-----------+     while ssn_en_i is low
+```
+
+### Features
+
+- Slots of a header, a tag and 64 data bits: SEED, WRITE, READ, COLLECT,
+  CONFIG and FLUSH requests to one node, a group of nodes or the host, and
+  RESULT, SIGNATURE and ERROR responses. Nodes 0 to 3 form group 0 and
+  nodes 4 to 7 group 1.
+- Two seed credits per node carried back in every header, one outstanding
+  command per node with its owed responses counted by the host, and a frame
+  of 16 slots with three EMPTY slots reserved round robin for owing nodes
+  and one free EMPTY slot.
+- A TDR engine per node that updates a TDR only after a capture of the
+  same transfer showed PENDING clear, confirms every seed and command by
+  the instance's TAP_SEED_COUNT and TAP_CMD_COUNT, streams seeds at one per
+  73 TCK cycles, chains the reads of a COLLECT, and gives up after a wait
+  limit.
+- Errors for framing, unknown kinds, addresses outside the ring, a wait
+  past the host's limit, lost, timed-out and flushed seeds, and dropped or
+  timed-out accesses, with sticky host flags on `err_o`.
+- Port hand-over to the chip TAP on `ssn_en_i` only between whole
+  accesses, and instance-side outputs that change only on tck edges, also
+  when the network reset is asserted.
+
 ## Using it
 
 The specification is [doc/interface.rst](doc/interface.rst): ports, register
@@ -161,11 +216,22 @@ are in [doc/mbist_units.rst](doc/mbist_units.rst) and its verification in
 controller units once and a `kl_mbist_collar` beside each macro, as
 `kl_mbist_top` does.
 
+The streaming-scan network is specified in
+[doc/ssn_interface.rst](doc/ssn_interface.rst), also included by the
+interface specification: ports, slot format, kinds, codes, the host's
+schedule and registers, the nodes, the TDR engine's transfers and their
+cycle counts, resets, and every meeting case. Its unit interfaces are in
+[doc/ssn_units.rst](doc/ssn_units.rst), its protocol models in
+[doc/ssn_model.rst](doc/ssn_model.rst) and its verification in
+[doc/ssn_verification.rst](doc/ssn_verification.rst). Tester software
+includes [sw/kl_ssn.h](sw/kl_ssn.h). `kl_ssn_top` is the reference configuration of
+one host and eight nodes.
+
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL, one module per file, with the file lists rtl/kl_rtl.f (LBIST) and rtl/kl_mbist_rtl.f (memory BIST) |
-| dv/ | Reference models, testbenches, BFMs, sample circuit, unit benches, tests, fault grading, gate-level runs, concurrent copies of the proofs; the memory BIST testbench, model, solver and faulty macro models under dv/mbist/ |
-| formal/ | SymbiYosys proofs and their harnesses |
+| rtl/ | RTL, one module per file, with the file lists rtl/kl_rtl.f (LBIST), rtl/kl_mbist_rtl.f (memory BIST) and rtl/kl_ssn_rtl.f (streaming-scan network) |
+| dv/ | Reference models, testbenches, BFMs, sample circuit, unit benches, tests, fault grading, gate-level runs, concurrent copies of the proofs; the memory BIST testbench, model, solver and faulty macro models under dv/mbist/; the network testbench of eight LBIST instances and its slot model under dv/ssn/ |
+| formal/ | SymbiYosys proofs and their harnesses, and the Rumur models of the network under formal/model/ |
 | doc/ | Specification and user documentation |
 | syn/ | OpenROAD flow configuration, constraints and report scripts for ASAP7 |
 | sw/ | C register header |
@@ -175,7 +241,7 @@ controller units once and a `kl_mbist_collar` beside each macro, as
 
 The tools are Verilator 5, slang, Yosys with read_slang, Verible, Icarus
 Verilog 13, SymbiYosys with yices and abc, and the OpenROAD flow scripts in
-`$FLOW_HOME`. The signature check needs galois 0.4.11, which `.ci/run`
+`$FLOW_HOME`. `make model` needs Rumur (Debian package `rumur`). The signature check needs galois 0.4.11, which `.ci/run`
 installs with pip. The builds use ccache when it is on the path, and
 `.ci/run` installs it with apt-get. `make grade` needs Python 3.12 or later, because kyupy
 0.0.6 does not install on 3.11; it builds its own virtual environment with
@@ -198,13 +264,14 @@ target.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation build and the ASAP7 build of each block |
-| `make test` | Unit benches, model self-tests, four-state X test, both top-level regressions side by side, galois signature check, with coverage data |
+| `make test` | Unit benches, model self-tests, four-state X test, the three top-level regressions, galois signature check, with coverage data |
 | `make coverage` | Line and branch coverage per unit and the test plan's cover points of each block, from the data of `make test` |
 | `make elab` | Yosys reads each block; no latch outside the clock gate, no loop, undriven or multiply driven net |
 | `make formal` | The SymbiYosys proofs of both blocks at small sizes (six LBIST, five memory BIST), one result line each |
 | `make mutants-ci` | The one-line RTL mutants of dv/mutants.tsv of the units listed for CI, each against its test |
-| `make synth` | ASAP7 synthesis and floorplan timing of each block with the stock flow (`synth-lbist`, `synth-mbist`); cells per unit and worst slack (outside CI) |
-| `make pnr` | Each whole block through the stock flow to a routed layout (`pnr-lbist`, `pnr-mbist`), with sign-off timing at both corners in functional and scan mode (outside CI) |
+| `make synth` | ASAP7 synthesis and floorplan timing of each block with the stock flow (`synth-lbist`, `synth-mbist`, `synth-ssn`); cells per unit and worst slack (outside CI) |
+| `make pnr` | Each whole block through the stock flow to a routed layout (`pnr-lbist`, `pnr-mbist`, `pnr-ssn`), with sign-off timing at both corners in functional and scan mode (outside CI; `pnr-ssn` has not been run) |
+| `make model` | The two Rumur models of the network's slot protocol (outside CI) |
 | `make gls` | Gate-level runs on the synthesized netlists, and a reset from X in Icarus (outside CI) |
 | `make grade` | Fault grading of the sample circuit, the top-off seeds through the block and the 200-fault verdicts (outside CI) |
 | `make tables` | Regenerates rtl/kl_tables_pkg.sv |
@@ -281,7 +348,35 @@ bind every block and those of its specification.
 | Gate-level test on the flat netlist / reset from X | pass | repair_cell_row TEST PASSED / 57 of 57 checks | `make gls` |
 | Layout: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.7 ps (WC), hold +23.0 ps (BC), clock-gate enables +310.8 / +200.9 ps, the same in both modes (older RTL, see known issues) | `make pnr-mbist` |
 
-Both blocks share one CI run:
+### Streaming-scan network
+
+No cell figure is required of this block, so its cell count is compared
+with the plan's budget of about 16,000 cells.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Seed interval per node, all eight nodes fed interleaved, no command outstanding | at most 80 TCK cycles | 73 on every node (65 + GAP of 8) | `make test` (ssn_seed_rate) |
+| Deterministic runs of all eight instances fed only through the network, every interval signature against the LBIST model | all equal | passed | `make test` (ssn_deterministic_all) |
+| Port hand-over after a fall of `ssn_en_i`, seed / command | at most 2 (65 + GAP) + WAIT_LIMIT + 65 edges | 38 to 118 / 72 to 128 edges | `make test` (ssn_ssn_en_fall_push, ssn_ssn_en_fall_cmd) |
+| Network reset at every cycle of a seed transfer and of a register write | the update whole or not at all, outputs only on tck edges | passed at 96 and 89 reset points | `make test` (ssn_net_reset_seed_sweep, ssn_net_reset_access_sweep) |
+| Top-level tests of the network testbench | pass | 25 of 25 | `make test` |
+| TDR engine unit bench / ring bench | pass | 938 / 199 checks passed | `make test` (unit_ssn_tdr, unit_ssn_ring) |
+| Protocol models | no error, each under 300 s | message model 6,339,820 states, head and tail model 2,616,510 states, no error | `make model` |
+| Mutants, 20 rows | at most 2 waived | 17 killed, 1 proved equivalent (M78), 2 waived (M76, M77) | `make mutants-ci` |
+| Cells, hierarchical synthesis | about 16,000 | 28,939 (over, see known issues) | `make synth-ssn` |
+| Worst setup slack at WC / hold slack at BC, 50 MHz, floorplan | not negative | +7,976.3 ps / +30.8 ps | `make synth-ssn` |
+
+Per-unit cells from the hierarchical run of `make synth-ssn`:
+
+| Unit | Cells |
+|---|---|
+| kl_ssn_node with its kl_ssn_tdr, each of eight | 3,202 to 3,316 |
+| kl_ssn_node, all eight | 26,137 |
+| kl_ssn_host (with kl_ssn_host_src) | 2,779 |
+| kl_rst_sync, kl_sync and the top level | 23 |
+| Sum, hierarchical | 28,939 |
+
+All three blocks share one CI run:
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -305,7 +400,7 @@ included):
 ## Known issues
 
 Each line is a missed target, a feature not yet built, or a known weakness.
-None of them is a known data corruption or hang in either block.
+None of them is a known data corruption or hang in any block.
 
 ### LBIST block
 
@@ -446,3 +541,46 @@ None of them is a known data corruption or hang in either block.
   that cycle. `abort_pass_start` sweeps an APB abort over every cycle around
   each pass start and still does not reach it.
 
+### Streaming-scan network
+
+- The block is not released. Its coverage report (`make coverage` reports
+  the LBIST and memory BIST blocks only, although the network's runs leave
+  coverage data), its SymbiYosys proofs, its gate-level runs and its layout
+  (`make pnr-ssn`, not run) are still to be done, and the ID register
+  already reads version 1.2.
+- The synthesized network is about 1.8 times the plan's budget of about
+  16,000 cells. A node with its TDR engine takes about 3,300 cells against
+  the plan's 1,700: its two seeds, command, response and shift registers
+  load through enables, and ASAP7 has no enable flop, so each such bit
+  costs a multiplexer as well. Clock gating the seed and command registers
+  would save about 580 cells a node by a trial synthesis of the node alone,
+  but the plan keeps the network free of clock gates. The engine also
+  holds its response until the node takes it, so the response is held
+  twice. No path fails timing.
+- The plan kept a seed's buffer entry and credit until its update was
+  confirmed. With two credits that gave one seed every 146 TCK cycles with
+  all eight nodes streaming, against 80, so the node frees the entry and
+  returns the credit at the Update-DR, and the engine keeps only the
+  sequence number until the confirmation (design review row SR-2).
+- The seed turnaround of the LBIST crossing, 3 TCK edges with a 425 MHz
+  core clock, was measured in a bench outside the regression. The
+  regression runs at the reset GAP of 8 and only shows that every seed is
+  confirmed at its first capture.
+- A core reset of an instance that reaches it less than about three TCK
+  edges before the capture that confirms a seed lets that seed count as
+  delivered, and the FIFO that the reset emptied no longer holds it. The
+  tester sees this only from TAP_SEED_COUNT. A seed whose confirming
+  capture keeps PENDING set past the wait limit is reported as SEED_TIMEOUT
+  although the instance may have taken it.
+- The message model keeps one slot in flight and one credit per node, and
+  it leaves out WRITE, READ, host registers, resets, framing and
+  `ssn_en_i`. The head and tail model does not hold the engine's updated
+  seed (a version that did ran past 300 s), and it has SEED and COLLECT
+  requests only (doc/ssn_model.rst).
+- Two of the 20 mutant rows are waived: M76 and M77 change reset values
+  that the first slot at the node loads before any use. M78 is proved
+  equivalent with eqy. M66 left the table because its mutated loop does not
+  elaborate, and M86 was drawn in its place.
+- The network testbench takes about 5 minutes to build on 4 cores, most of
+  it the C++ of the eight LBIST instances and of one long coroutine that
+  holds every test, which is compiled without optimization.
