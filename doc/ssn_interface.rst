@@ -448,7 +448,8 @@ The head slot is checked in this order:
 6. Otherwise the slot waits at the head and blocks the slots behind it.
 
 The host counts the cycles that the head slot has waited, from the first
-decision at which it could not go. At a decision of step 3 at which it
+decision of step 3 (a position other than 3, 7, 11 and 15, or one of 3, 7
+and 11 while no node owes) at which it could not go. At a decision of step 3 at which it
 still cannot go and the count has reached WAIT_LIMIT, it refuses the slot
 with ERROR HOST_TIMEOUT and sets FLAGS.HOST_TIMEOUT. The count is 0 at that
 first decision, so a WAIT_LIMIT of 0 refuses a slot that cannot go at once.
