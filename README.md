@@ -572,6 +572,12 @@ None of them is a known data corruption or hang in any block.
   tester sees this only from TAP_SEED_COUNT. A seed whose confirming
   capture keeps PENDING set past the wait limit is reported as SEED_TIMEOUT
   although the instance may have taken it.
+- Of the two cases the protocol models raised, a FLUSH followed at once by
+  a SEED to the same node is a top-level test (`flush`). The other, a seed
+  whose confirming capture keeps PENDING set past the wait limit after the
+  instance took it, is tested only in the engine's unit bench
+  (`unit_ssn_tdr`), because the LBIST instance clears PENDING within a few
+  edges unless its core is held in reset, which also clears the count.
 - The message model keeps one slot in flight and one credit per node, and
   it leaves out WRITE, READ, host registers, resets, framing and
   `ssn_en_i`. The head and tail model does not hold the engine's updated
