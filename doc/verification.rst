@@ -1124,10 +1124,15 @@ built from ``rtl/kl_ssn_rtl.f``, ``rtl/kl_rtl.f``, ``dv/models.f`` and
 ``build/coverage/runs_ssn.txt``.
 
 Verilator places every test of ``kl_tb`` in one coroutine of about 120,000
-lines, which GCC needed about ten minutes to optimize. The builds go through
+lines, which took GCC about thirteen minutes of CPU time to optimize and 50 s
+without optimization. The builds therefore go through
 ``scripts/verilator_build.py``, which compiles any coroutine of more than
 20,000 lines without optimization and every other file as Verilator does.
-The capture count faults use the same script for their second testbench.
+Built by hand with the options of ``scripts/run_tests.py``, the LBIST
+testbench with coverage took 269 s of CPU time this way instead of 992 s,
+and its key-on run took 360 s of CPU time against 369 s on the fully
+optimized build. The capture count faults use the same script for their
+second testbench.
 
 ``make mutants-ci`` applies each row of ``dv/mutants.tsv`` whose unit is
 listed in ``dv/tests/cases/mutant_units.list`` to a copy of ``rtl/``, ``dv/``
@@ -1158,12 +1163,17 @@ lookups fold to constants. Without it the loop runs on every shift and takes
 a third of the key-on run. The sample circuit holds its state while a test
 uses the ring chains, because nothing reads it then.
 
-The run of ``.ci/run`` for release 1.1, with both blocks, all 60 mutant
-rows and a layout on 4 of the 8 cores, passed in 2,664 s: lint 262 s, elab
-18 s, formal 401 s, mutants-ci 2,583 s and test 2,658 s side by side, then
-coverage 3 s. A mutant run builds its testbench without coverage, and the
-equivalence proofs of ``dv/tests/cases/mutant_equivalences.list`` start
-first. The figures below are those of the LBIST block alone in release 1.0.
+The run of ``.ci/run`` on a clean clone with an empty HOME, limited to two
+cores with ``taskset -c 0,1`` on a machine whose other cores ran other
+builds, passed in 3,849 s (64.2 minutes). The targets ran side by side:
+elab 4 s, lint 2,231 s, formal 2,231 s, mutants-ci 3,504 s and test
+3,844 s, then coverage 2 s. Lint and formal spent most of their time
+waiting for slots. In the regression the LBIST testbench was built in 163 s,
+the memory BIST testbench in 144 s and the capture count faults ran in
+176 s. The key-on run took 336 s. The mutant run built the unmutated memory
+BIST testbench in 226 s, and most mutant rows then took 5 to 60 s. The
+release 1.1 run, on 8 cores shared with a layout, had passed in 2,664 s. The
+figures below are those of the LBIST block alone in release 1.0.
 
 The last run of ``.ci/run`` on a clean clone for release 1.0, with an empty
 HOME and nothing else on the 8 cores, passed in 1,552 s (25.9 minutes). An earlier

@@ -7,7 +7,7 @@ import sys
 
 import job_slots
 
-# GCC needs about twelve minutes of CPU time to optimize the coroutine that
+# GCC needs about thirteen minutes of CPU time to optimize the coroutine that
 # holds every test of kl_tb, and under one minute without optimization, and a
 # run spends little of its time there, so a coroutine longer than this many
 # lines is compiled without optimization

@@ -380,7 +380,7 @@ All three blocks share one CI run:
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Clean-clone CI of both blocks, empty HOME, 8 cores shared with a layout | about 30 minutes | 44.4 minutes (2,664 s), passed | `.ci/run` |
+| Clean-clone CI of both blocks, empty HOME, 2 cores (`taskset -c 0,1`) of a machine running other builds | under 90 minutes on 2 cores | 64.2 minutes (3,849 s), passed | `.ci/run` (`make ci`) |
 
 Per-unit cells from the hierarchical run of `make synth-mbist` (port buffers
 included):
@@ -426,15 +426,18 @@ None of them is a known data corruption or hang in any block.
   the XOR trees changes. It is 11,895 on release 1.1 (11,443 on 1.0, before
   the 384 falling-edge write-data flops), and an intermediate commit of
   release 1.0 gave 12,682, over the target, so the margin is thin.
-- The clean-clone CI run of both blocks (`.ci/run`, empty HOME, 8 cores
-  shared with the layout of the LBIST block on 4 of them) took 44.4 minutes
-  against the aim of about 30: lint 262 s, elab 18 s, formal 401 s and
-  mutants 2,583 s beside a regression of 2,658 s, then coverage 3 s. The
-  regression is bounded by the build of the LBIST testbench (most of it one
-  large C++ file) and its key-on run, and the capture count faults build a
-  second LBIST testbench, so they have a wall-time limit of 3,600 s instead
-  of 1,500 s. The mutant run now holds all 60 rows of both blocks. The LBIST
-  block alone took 25.9 minutes in its release 1.0 run.
+- The clean-clone CI run of both blocks (`.ci/run`, which calls `make ci`)
+  took 64.2 minutes on 2 cores (`taskset -c 0,1`, empty HOME) of a machine
+  whose other cores ran other builds, so the figure is pessimistic. The
+  targets ran side by side and took turns on the two cores: elab 4 s, lint
+  2,231 s, formal 2,231 s, mutants-ci 3,504 s and test 3,844 s, then
+  coverage 2 s. The run used 6,897 s of CPU time. The streaming-scan block
+  will add its testbench, tests and 20 mutant rows to the same run. A mutant
+  whose line changes the variables that Verilator declares recompiles its
+  whole bench, because every generated file includes the changed header.
+  M65, whose header changed, took 207 s where most memory BIST top-level
+  rows took 16 to 25 s. The release 1.1 run, on 8 cores shared with a
+  layout, had taken 44.4 minutes.
 - The crossing proof (`cdc`) is bounded at 58 steps, which covers the first
   command and seed after two core resets but not a second one. It assumes
   at least two core clock edges per TCK cycle (the specification requires
