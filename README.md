@@ -380,7 +380,8 @@ All three blocks share one CI run:
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Clean-clone CI of both blocks, empty HOME, 2 cores (`taskset -c 0,1`) of a machine running other builds | under 90 minutes on 2 cores | 64.2 minutes (3,849 s), passed | `.ci/run` (`make ci`) |
+| Clean-clone CI of all three blocks, empty HOME, 2 cores (`taskset -c 2,3`) of a machine running other builds | under 90 minutes on 2 cores | 80.1 minutes (4,806 s), passed: 163 runs passed, 80 mutant rows killed, proved or waived, 11 proofs | `.ci/run` (`make ci`) |
+| Clean-clone CI of the LBIST and memory BIST blocks alone, the same way (`taskset -c 0,1`) | under 90 minutes on 2 cores | 64.2 minutes (3,849 s), passed | `.ci/run` (`make ci`) |
 
 Per-unit cells from the hierarchical run of `make synth-mbist` (port buffers
 included):
@@ -426,13 +427,17 @@ None of them is a known data corruption or hang in any block.
   the XOR trees changes. It is 11,895 on release 1.1 (11,443 on 1.0, before
   the 384 falling-edge write-data flops), and an intermediate commit of
   release 1.0 gave 12,682, over the target, so the margin is thin.
-- The clean-clone CI run of both blocks (`.ci/run`, which calls `make ci`)
-  took 64.2 minutes on 2 cores (`taskset -c 0,1`, empty HOME) of a machine
+- The clean-clone CI run of all three blocks (`.ci/run`, which calls
+  `make ci`) took 80.1 minutes on 2 cores (`taskset -c 2,3`, empty HOME):
+  elab 10 s, formal 2,206 s, lint 2,360 s, mutants-ci 4,254 s and test
+  4,801 s side by side, then coverage 3 s. The network's testbench built in
+  324 s there. That leaves about 10 minutes under the aim of 90 and 40
+  under the limit of 120. The run of the LBIST and memory BIST blocks alone
+  before the network joined took 64.2 minutes on 2 cores (`taskset -c 0,1`, empty HOME) of a machine
   whose other cores ran other builds, so the figure is pessimistic. The
   targets ran side by side and took turns on the two cores: elab 4 s, lint
   2,231 s, formal 2,231 s, mutants-ci 3,504 s and test 3,844 s, then
-  coverage 2 s. The run used 6,897 s of CPU time. The streaming-scan block
-  will add its testbench, tests and 20 mutant rows to the same run. A mutant
+  coverage 2 s, using 6,897 s of CPU time. A mutant
   whose line changes the variables that Verilator declares recompiles its
   whole bench, because every generated file includes the changed header.
   M65, whose header changed, took 207 s where most memory BIST top-level
