@@ -244,7 +244,7 @@ read as 0 and ignore writes. The access types are RW (read and write), RO
 pulse, reads 0), and W1C (write 1 to clear).
 
 ID holds "KL" in its upper half and the version in its lower half, major
-then minor (0x0101 is version 1.1).
+then minor (0x0102 is version 1.2).
 
 .. list-table:: Register map
    :header-rows: 1
@@ -257,7 +257,7 @@ then minor (0x0101 is version 1.1).
    * - 0x000
      - ID
      - RO
-     - 0x4B4C0101
+     - 0x4B4C0102
      - n/a
    * - 0x004
      - CTRL

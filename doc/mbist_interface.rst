@@ -260,8 +260,8 @@ the edge at which ``done_o`` rises (``STATUS.BUSY``).
    * - 0x000
      - ID
      - RO
-     - 0x4B4D0101
-     - Block "KM", version 1.1
+     - 0x4B4D0102
+     - Block "KM", version 1.2
    * - 0x004
      - CTRL
      - WO

@@ -1041,7 +1041,7 @@ value other than the expected one. The control outputs are ``pready_o``,
      - 0
    * - APB reads of ID and STATUS
      - Read data, ``pslverr_o``
-     - 0x4B4C0101 and 0, no error
+     - 0x4B4C0102 and 0, no error
    * - After the reads
      - ``prdata_o``, control outputs
      - 0

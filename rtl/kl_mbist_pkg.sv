@@ -351,7 +351,7 @@ package kl_mbist_pkg;
   localparam logic [4:0] MemGeometry = 5'h1C;
 
   // ID: "KM" and version 1.1
-  localparam logic [ApbDataWidth-1:0] MbistId = 32'h4B4D_0101;
+  localparam logic [ApbDataWidth-1:0] MbistId = 32'h4B4D_0102;
 
   // Most wait states of an APB write to a repair register
   localparam int unsigned RepairWriteWaits = 8;

@@ -81,7 +81,7 @@ package kl_pkg;
   localparam logic [ApbAddrWidth-1:0] WinSeedBase = 12'h400;
   localparam logic [ApbAddrWidth-1:0] WinMaskBase = 12'h800;
 
-  localparam logic [31:0] BlockId = 32'h4B4C_0101;
+  localparam logic [31:0] BlockId = 32'h4B4C_0102;
 
   // Reset values of the configuration
   localparam logic [TimeoutWidth-1:0] CcTimeoutReset = 16'd256;

@@ -24,7 +24,7 @@
 #define KL_MBIST_REG_CAPTURE_TAG    0x03Cu
 #define KL_MBIST_REG_PROG(k)        (0x040u + 4u * (k))
 
-#define KL_MBIST_ID_VALUE           0x4B4D0101u
+#define KL_MBIST_ID_VALUE           0x4B4D0102u
 
 /* Memory windows */
 #define KL_MBIST_WIN_MEM            0x100u

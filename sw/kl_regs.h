@@ -33,7 +33,7 @@
 #define KL_REG_TAP_SEED_COUNT   0x060u
 #define KL_REG_SEED_FIFO        0x064u
 
-#define KL_ID_VALUE             0x4B4C0101u
+#define KL_ID_VALUE             0x4B4C0102u
 
 /* Table windows */
 #define KL_WIN_GOLDEN           0x200u

@@ -13,7 +13,7 @@ module kl_gls_xtb;
   // Register map
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrStatus = 12'h008;
-  localparam logic [31:0] IdReset = 32'h4B4C_0101;
+  localparam logic [31:0] IdReset = 32'h4B4C_0102;
   localparam logic [31:0] StatusReset = 32'h0000_0000;
 
   // Control outputs in reset, pslverr_o only known

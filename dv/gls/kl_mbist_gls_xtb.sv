@@ -13,7 +13,7 @@ module kl_mbist_gls_xtb;
   // Register map
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrStatus = 12'h008;
-  localparam logic [31:0] IdReset = 32'h4B4D_0101;
+  localparam logic [31:0] IdReset = 32'h4B4D_0102;
   localparam logic [31:0] StatusReset = 32'h0000_0000;
 
   // Control outputs with por_ni asserted, every busy_o high

@@ -162,7 +162,7 @@ task automatic test_tap_access();
   check(status.result == ResNone && !status.pending, "no result before the first command");
   tap_run(1'b0, AddrId, 32'h0, status);
   check(status.result == ResDone, "TAP read of ID is done");
-  check_value("TAP read of ID", status.rdata, 32'h4B4C_0101);
+  check_value("TAP read of ID", status.rdata, 32'h4B4C_0102);
   check_value("TAP_CMD_COUNT in the capture", status.count, 1);
   check(status.upper == 0, "capture bits 63:52 are 0");
 
@@ -441,7 +441,7 @@ task automatic test_tap_resets();
   check(!status.pending && status.result == ResDropped, "core reset drops the command");
   tbl_delay[TableGolden] = 2;
   tap_run(1'b0, AddrId, 32'h0, status);
-  check(status.result == ResDone && status.rdata == 32'h4B4C_0101, "commands work after");
+  check(status.result == ResDone && status.rdata == 32'h4B4C_0102, "commands work after");
 
   // A TCK reset keeps the run and the core counters
   program_legal();

@@ -36,7 +36,7 @@ task automatic test_reset_ready();
   end
   check(edges >= 2, $sformatf("first pready_o %0d edges after reset, at least 2", edges));
   check(edges <= 3, $sformatf("first pready_o %0d edges after reset, at most 3", edges));
-  check_value("ID read straight after reset", prdata, 32'h4B4C_0101);
+  check_value("ID read straight after reset", prdata, 32'h4B4C_0102);
   tick();
   psel    = 1'b0;
   penable = 1'b0;
@@ -45,7 +45,7 @@ endtask
 // Check every reset value
 task automatic test_reset_values();
   $display("[%0d] test: reset values", cycle);
-  read_expect(AddrId, 32'h4B4C_0101);
+  read_expect(AddrId, 32'h4B4C_0102);
   check(last_waits == 0, "register read has no wait state");
   read_expect(AddrCtrl, 32'h0);
   read_expect(AddrStatus, 32'h0);
@@ -125,7 +125,7 @@ task automatic test_access_rules();
   foreach (ro_addrs[i]) begin
     write_err(ro_addrs[i], 32'hFFFF_FFFF);
   end
-  read_expect(AddrId, 32'h4B4C_0101);
+  read_expect(AddrId, 32'h4B4C_0102);
   read_expect(AddrStatus, 32'h0);
   read_expect(AddrTapCmdCount, 32'h0);
 
