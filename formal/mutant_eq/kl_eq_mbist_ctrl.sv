@@ -1,11 +1,11 @@
 // Run controller mutant miter
 
 `define KL_EQ_CTRL_REGISTERS(copy) \
-  {copy.start_q, copy.ack_q, copy.start_seen_q, copy.start_prev_q, copy.ack_seen_q, \
-   copy.state_q, copy.timer_q, copy.busy_q, copy.ended_q, copy.done_q, copy.pass_q, \
-   copy.keyon_q, copy.run_ok_q, copy.acquired_q, copy.mem_req_q, copy.bist_sel_q, \
-   copy.remaining_q, copy.pass_start_q, copy.pass_repaired_q, copy.mem_q, copy.pass_geom_q, \
-   copy.march_abort_q, copy.stage_we_q, copy.stage_data_q, copy.commit_q, copy.repair_wait_q}
+  {copy.start_q, copy.start_seen_q, copy.start_prev_q, copy.state_q, copy.timer_q, copy.busy_q, \
+   copy.ended_q, copy.done_q, copy.pass_q, copy.keyon_q, copy.run_ok_q, copy.acquired_q, \
+   copy.mem_req_q, copy.bist_sel_q, copy.remaining_q, copy.pass_start_q, copy.pass_repaired_q, \
+   copy.mem_q, copy.pass_geom_q, copy.march_abort_q, copy.stage_we_q, copy.stage_data_q, \
+   copy.commit_q, copy.repair_wait_q}
 
 module kl_eq_mbist_ctrl
   import kl_mbist_pkg::*;
@@ -13,7 +13,10 @@ module kl_eq_mbist_ctrl
     // Compare repair_done_o only from the first rising edge after the reset release
     parameter bit RepairDoneAfterRelease = 1'b0,
     // Also compare every register, so that the miter is proved by induction
-    parameter bit CompareRegisters = 1'b0
+    parameter bit CompareRegisters = 1'b0,
+    // Compare ack_q only from the first falling edge after the reset release,
+    // and ack_seen_q only from the rising edge after that one
+    parameter bit AckAfterFall = 1'b0
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -32,6 +35,10 @@ module kl_eq_mbist_ctrl
     input logic              [            1:0] ios_used_i,
     input logic                                pass_fail_i
 );
+
+  // Controller states StIdle and StRequest
+  localparam logic [2:0] CtrlIdle = 3'd0;
+  localparam logic [2:0] CtrlRequest = 3'd1;
 
   typedef struct packed {
     logic                   mem_req;
@@ -62,6 +69,8 @@ module kl_eq_mbist_ctrl
   logic      init_q = 1'b1;
   logic      dut_rst_n;
   logic      released_q;
+  logic      fell_q;
+  logic      settled_q;
   ctrl_out_t product_out;
   ctrl_out_t mutant_out;
   logic      product_repair_done;
@@ -80,6 +89,24 @@ module kl_eq_mbist_ctrl
       released_q <= 1'b0;
     end else begin
       released_q <= 1'b1;
+    end
+  end
+
+  // Mark the first falling edge after the reset release
+  always_ff @(negedge clk_i or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      fell_q <= 1'b0;
+    end else begin
+      fell_q <= 1'b1;
+    end
+  end
+
+  // Mark the first rising edge after that falling edge
+  always_ff @(posedge clk_i or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      settled_q <= 1'b0;
+    end else if (fell_q) begin
+      settled_q <= 1'b1;
     end
   end
 
@@ -180,6 +207,23 @@ module kl_eq_mbist_ctrl
   if (CompareRegisters) begin : g_registers
     always_comb begin
       assert (`KL_EQ_CTRL_REGISTERS(u_mutant) == `KL_EQ_CTRL_REGISTERS(u_product));
+      assert (u_mutant.ack_q == u_product.ack_q || (AckAfterFall && !fell_q));
+      assert (u_mutant.ack_seen_q == u_product.ack_seen_q
+              || (AckAfterFall && released_q && !settled_q));
+    end
+  end
+
+  // Bound the run state before the ack registers agree
+  // Two rising edges always have a falling edge between them, so the run can
+  // leave StIdle before fell_q only at the first rising edge, and only while
+  // the clock stays high after it. The memories cannot be taken before
+  // settled_q, which keeps ack_drop low while ack_seen_q may differ.
+  if (CompareRegisters && AckAfterFall) begin : g_ack_window
+    always_comb begin
+      assert (!settled_q || (fell_q && released_q));
+      assert (fell_q || u_product.state_q == CtrlIdle || (released_q && clk_i));
+      assert (settled_q
+              || (!u_product.acquired_q && u_product.state_q inside {CtrlIdle, CtrlRequest}));
     end
   end
 
