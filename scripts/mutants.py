@@ -445,7 +445,7 @@ def run(ci_only, block=None, only=None):
             return 0
     proofs = read_equivalences()
 
-    # Start the proofs first, because a pdr run slows down most on a loaded machine
+    # Start the proofs first, because each holds its slots for its whole run
     proved_rows = [row for row in rows if row["id"] in proofs]
     tested_rows = [row for row in rows if row["id"] not in proofs]
 
