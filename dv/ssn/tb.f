@@ -10,4 +10,5 @@ dv/ssn/bfm/kl_ssn_src_bfm.sv
 dv/ssn/bfm/kl_ssn_sink_mon.sv
 dv/ssn/bfm/kl_ssn_port_mon.sv
 dv/ssn/tb/kl_ssn_lbist_slice.sv
+dv/ssn/tb/kl_ssn_cover.sv
 dv/ssn/tb/kl_ssn_tb.sv

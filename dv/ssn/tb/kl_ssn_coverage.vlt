@@ -1,8 +1,9 @@
 `verilator_config
 
-// Measure the network RTL only: the testbench and the eight LBIST instances
-// around it are measured by their own regression
+// Measure the network RTL and the test plan cover points only: the testbench
+// and the eight LBIST instances around it are measured by their own regression
 coverage_off -file "*dv/*"
+coverage_on -file "*dv/ssn/tb/kl_ssn_cover.sv"
 coverage_off -file "*rtl/kl_arbiter.sv"
 coverage_off -file "*rtl/kl_clock_gate.sv"
 coverage_off -file "*rtl/kl_cmd_cdc.sv"

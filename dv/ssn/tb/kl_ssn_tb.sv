@@ -183,6 +183,29 @@ module kl_ssn_tb;
       .sink_data_i (sink_data)
   );
 
+  // Test plan cover points, from the ports and the slot stream
+  kl_ssn_cover u_cover (
+      .tck_i       (tck),
+      .rst_ni      (rst_n),
+      .core_rst_ni (core_rst_n),
+      .trst_ni     (trst_n),
+      .ssn_en_i    (ssn_en),
+      .src_valid_i (src_valid),
+      .src_first_i (src_first),
+      .src_data_i  (src_data),
+      .src_ready_i (src_ready),
+      .sink_valid_i(sink_valid),
+      .sink_first_i(sink_first),
+      .sink_data_i (sink_data),
+      .ring_i      (u_dut.ring),
+      .capture_dr_i(inst_capture_dr),
+      .shift_dr_i  (inst_shift_dr),
+      .update_dr_i (inst_update_dr),
+      .sel_access_i(inst_sel_access),
+      .sel_seed_i  (inst_sel_seed),
+      .tdo_i       (inst_tdo)
+  );
+
   // Test state
   kl_ssn_model ssn = new();
   string test_name = "smoke";
