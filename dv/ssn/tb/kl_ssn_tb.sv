@@ -244,6 +244,7 @@ module kl_ssn_tb;
   `include "kl_ssn_test_flow.svh"
   `include "kl_ssn_test_stream.svh"
   `include "kl_ssn_test_reset.svh"
+  `include "kl_ssn_test_cover.svh"
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -315,6 +316,14 @@ module kl_ssn_tb;
       "ssn_en_fall_cmd": test_ssn_en_fall_cmd();
       "ssn_en_rise": test_ssn_en_rise();
       "first_access_after_reset": test_first_access_after_reset();
+      "signature_codes": test_signature_codes();
+      "stray_at_tail": test_stray_at_tail();
+      "flags_meet": test_flags_meet();
+      "scan_reset_bypass": test_scan_reset_bypass();
+      "updated_seed_timeout": test_updated_seed_timeout();
+      "flush_then_seed": test_flush_then_seed();
+      "wait_limit_goes": test_wait_limit_goes();
+      "seed_at_update": test_seed_at_update();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
 
