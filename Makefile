@@ -77,12 +77,14 @@ test:
 	python3 scripts/run_tests.py
 
 # Line, branch and cover point report of each block over the data of the last full regression
-# Both reports run even when the first one fails.
+# Every report runs even when an earlier one fails.
 coverage:
-	@[ -f $(BUILD)/coverage/runs.txt ] && [ -f $(BUILD)/coverage/runs_mbist.txt ] || $(MAKE) --no-print-directory test
+	@[ -f $(BUILD)/coverage/runs.txt ] && [ -f $(BUILD)/coverage/runs_mbist.txt ] && \
+	  [ -f $(BUILD)/coverage/runs_ssn.txt ] || $(MAKE) --no-print-directory test
 	@status=0; \
 	python3 scripts/coverage_report.py --block lbist || status=1; \
 	python3 scripts/coverage_report.py --block mbist || status=1; \
+	python3 scripts/coverage_report.py --block ssn || status=1; \
 	exit $$status
 
 # Structural checks on the elaborated design

@@ -58,6 +58,23 @@ BLOCKS = {
         },
         "optional": {"packages": ["kl_mbist_pkg"], "kl_mbist_top": ["kl_mbist_top"]},
     },
+    "ssn": {
+        "title": "streaming-scan network",
+        "runs": "runs_ssn.txt",
+        "exclusions": "ssn_coverage_exclusions.list",
+        "cover_points": "ssn_cover_points.list",
+        "cover_file": "dv/ssn/tb/kl_ssn_cover.sv",
+        "merged": "merged_ssn.dat",
+        "annotated": "annotated_ssn",
+        "uncovered": "uncovered_ssn.txt",
+        "units": {
+            "kl_ssn_host": ["kl_ssn_host", "kl_ssn_host_src"],
+            "kl_ssn_node": ["kl_ssn_node"],
+            "kl_ssn_tdr": ["kl_ssn_tdr"],
+            "shared wrappers": ["kl_sync", "kl_rst_sync"],
+        },
+        "optional": {"kl_ssn_top": ["kl_ssn_top"], "kl_ssn_pkg": ["kl_ssn_pkg"]},
+    },
 }
 
 
@@ -200,7 +217,10 @@ def main():
         elif kind == "covergroup" and path == cover_file:
             covers[fields["h"]] += count
         elif kind == "user" and path.startswith("rtl/"):
-            rtl_covers[f"{fields.get('page', '').split('/', 1)[-1]}.{fields.get('o', '')}"] += count
+            # The network bench holds LBIST instances, whose properties belong to another block
+            module = fields.get("page", "").split("/", 1)[-1]
+            if unit_of(block, module) is not None:
+                rtl_covers[f"{module}.{fields.get('o', '')}"] += count
 
     # Apply the exclusions by source text
     # A rule may give the lines that follow too, joined by " / ", to single
@@ -270,22 +290,44 @@ def main():
             failures.append(f"rtl/ {kind} coverage {percent(total[kind]):.1f}% is under {GOAL:.0f}%")
 
     # Cover points of the test plan
+    # A point given as "name | reason" cannot occur in the reference
+    # configuration: it is waived with that reason and must stay unhit.
+    expected = []
+    waived = {}
     if not os.path.exists(cover_points):
         failures.append(f"{os.path.relpath(cover_points, ROOT)} is missing")
-        expected = []
     else:
-        expected = entries(cover_points)
+        for entry in entries(cover_points):
+            name, bar, reason = (part.strip() for part in entry.partition("|"))
+            if bar and not reason:
+                failures.append(f"cover point {name} is waived without a reason")
+            elif bar:
+                waived[name] = reason
+            expected.append(name)
+    # A point named <module>.<property> is one of the RTL cover properties, for
+    # an event that can only be seen inside the design. It stands for that
+    # property, counted over every copy of its module
+    rtl_points = collections.defaultdict(int)
+    for name, count in rtl_covers.items():
+        rtl_points[f"{name.split('.', 1)[0].split('__', 1)[0]}.{name.split('.', 1)[1]}"] += count
     hit = 0
     for name in expected:
-        if name not in covers:
+        count = covers.get(name, rtl_points.get(name))
+        if count is None:
             failures.append(f"cover point {name} has no data")
-        elif covers[name] == 0:
+        elif name in waived:
+            if count != 0:
+                failures.append(f"waived cover point {name} was hit, so its reason does not hold")
+        elif count == 0:
             failures.append(f"cover point {name} not hit")
         else:
             hit += 1
     for name in sorted(set(covers) - set(expected)):
         failures.append(f"cover point {name} is not in {os.path.relpath(cover_points, ROOT)}")
-    log(f"{hit} of {len(expected)} test plan cover points hit")
+    log(f"{hit} of {len(expected) - len(waived)} test plan cover points hit"
+        + (f", {len(waived)} waived" if waived else ""))
+    for name, reason in waived.items():
+        log(f"waived {name}: {reason}")
     missed = sorted(name for name, count in rtl_covers.items() if count == 0)
     log(f"{len(rtl_covers) - len(missed)} of {len(rtl_covers)} RTL cover properties hit"
         + (f", not hit: {', '.join(missed)}" if missed else ""))
