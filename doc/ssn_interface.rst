@@ -861,6 +861,12 @@ Where events meet
    * - FLAGS write and a new flag event on the same edge
      - The flag stays set
 
+A header reaches the tail *N* cycles after it leaves the host, and every
+decision falls in the last cycle of a slot. The three rows on a credit or an
+owed response that reaches the tail in the cycle of a decision therefore
+occur only when *N* is 5 more than a multiple of 6. They cannot occur in
+``kl_ssn_top``, where *N* is 8, and apply to a host built for five nodes.
+
 Measured figures
 ----------------
 
