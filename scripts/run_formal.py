@@ -101,13 +101,25 @@ def write_mbist_package():
 def proof_depth(sby_path):
     with open(sby_path, encoding="utf-8") as handle:
         text = handle.read()
-    mode = re.search(r"^mode\s+(\w+)", text, re.M)
-    depth = re.search(r"^depth\s+(\d+)", text, re.M)
-    if mode and mode.group(1) == "prove" and re.search(r"^abc .*pdr", text, re.M):
-        return "unbounded"
-    if mode and mode.group(1) == "prove":
-        return f"unbounded, induction depth {depth.group(1) if depth else 20}"
-    return f"bounded, depth {depth.group(1) if depth else 20}"
+    # Read the mode and depth of every task, where a line may start with the
+    # task's name ("prove: depth 4")
+    settings = {}
+    for task, key, value in re.findall(r"^(?:(\w+):\s*)?(mode|depth)\s+(\w+)", text, re.M):
+        settings.setdefault(task, {})[key] = value
+    pdr = re.search(r"^abc .*pdr", text, re.M)
+    found = []
+    for task in settings.values():
+        mode = task.get("mode", "bmc")
+        depth = task.get("depth", "20")
+        if mode == "prove" and pdr:
+            found.append("unbounded")
+        elif mode == "prove":
+            found.append(f"unbounded, induction depth {depth}")
+        elif mode == "cover":
+            found.append(f"cover depth {depth}")
+        else:
+            found.append(f"bounded, depth {depth}")
+    return "; ".join(dict.fromkeys(found)) or "bounded, depth 20"
 
 
 def run_proof(name):
