@@ -6,9 +6,11 @@ dv/bfm/kl_cc_bfm.sv
 dv/bfm/kl_part_bfm.sv
 dv/bfm/kl_tap_bfm.sv
 dv/formal/kl_formal_sva.sv
+dv/formal/kl_ssn_ring_sva.sv
 dv/ssn/bfm/kl_ssn_src_bfm.sv
 dv/ssn/bfm/kl_ssn_sink_mon.sv
 dv/ssn/bfm/kl_ssn_port_mon.sv
 dv/ssn/tb/kl_ssn_lbist_slice.sv
 dv/ssn/tb/kl_ssn_cover.sv
 dv/ssn/tb/kl_ssn_tb.sv
+dv/ssn/tb/kl_ssn_bind_ring.sv

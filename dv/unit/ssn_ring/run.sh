@@ -16,7 +16,8 @@ verilator --binary --coverage-line --coverage-user dv/tb/kl_coverage.vlt --timin
   -Irtl -Idv/unit -Idv/unit/ssn_ring --top-module tb_kl_ssn_ring -Mdir "$build" -o Vtb_kl_ssn_ring \
   rtl/kl_lint.vlt dv/unit/ssn_ring/kl_ssn_ring.vlt -f rtl/kl_ssn_rtl.f \
   dv/ssn/model/kl_ssn_model_pkg.sv dv/ssn/bfm/kl_ssn_src_bfm.sv dv/ssn/bfm/kl_ssn_sink_mon.sv \
-  dv/unit/ssn_tdr/kl_ssn_tdr_model.sv dv/unit/ssn_ring/tb_kl_ssn_ring.sv >"$build/build.log" 2>&1 || {
+  dv/unit/ssn_tdr/kl_ssn_tdr_model.sv dv/formal/kl_ssn_ring_sva.sv dv/ssn/tb/kl_ssn_bind_ring.sv \
+  dv/unit/ssn_ring/tb_kl_ssn_ring.sv >"$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "ssn_ring: build failed"
   echo "0 passed, 1 failed"
