@@ -92,14 +92,14 @@ module kl_fv_ssn_ring
         end
         assume (!(u_node.seed_update && u_node.seed_free));
         if (u_node.cmd_start) begin
-          assume (u_node.job_valid && u_node.job.kind != JobSeed && !cmd_start_q);
+          assume (u_node.job_valid && u_node.job.kind != JobSeed);
         end
         assume (u_node.cmd_done == cmd_start_q);
         if (rsp_wait_q) assume (u_node.rsp_valid && u_node.rsp == rsp_held_q);
         if (u_node.rsp_valid) assume (kl_ssn_is_response(u_node.rsp.kind));
         if (u_node.idle) begin
           assume (!updated_q && !u_node.seed_update && !u_node.seed_free);
-          assume (!u_node.cmd_start && !cmd_start_q && !u_node.rsp_valid);
+          assume (!u_node.cmd_start && !u_node.rsp_valid);
         end
       end
     end
