@@ -122,6 +122,228 @@ START rule, COLLECT, the wait limit, hold and idle, the hand-over bound and
 the network reset at every cycle of a transfer. Both print ``N passed, M
 failed`` and run in ``make test``.
 
+Formal proofs of the ring
+-------------------------
+
+Two SymbiYosys jobs prove the credit accounting and the slot handling of a
+ring of one host and two nodes. The harness ``formal/kl_fv_ssn_ring.sv``
+joins ``kl_ssn_host`` (``NumNodes`` 2) and two ``kl_ssn_node`` instances,
+drives the source port from free inputs and starts in the network reset,
+which stays free afterwards. The proofs read ``rtl/kl_ssn_pkg.sv`` as it
+is, because no counter of the ring needs a smaller width for them to close.
+You run them alone with::
+
+    python3 scripts/run_formal.py 'ssn_*'
+
+and with every other proof in ``make formal``.
+
+The TDR engine of each node is cut. ``read_slang --blackboxed-module
+kl_ssn_tdr`` keeps it as a black box and ``cutpoint -blackbox`` gives each of
+its outputs a free value in every cycle. The harness holds these values to
+the node and engine interface of the unit interfaces page:
+
+* ``seed_update_o`` only while a seed is presented and no updated seed waits
+  for its confirmation, ``seed_free_o`` without an updated seed only while a
+  seed is presented, and never both in one cycle.
+* ``cmd_start_o`` only while a command is presented, and ``cmd_done_o``
+  exactly in the cycle after it.
+* A response of a response kind, held with its contents until the node takes
+  it.
+* No update, free, ``cmd_start_o`` or response while ``idle_o`` is high, and
+  nothing in reset.
+
+Within these rules the engine can act in any cycle, so the proofs cover every
+transfer timing, PENDING, wait limit and hand-over that the real engine can
+show, and more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Properties
+   * - ``ssn_credit``
+     - For each node, the host's credit count, the SEED headers to the node
+       or its group between the host's output and the node's input, the
+       seed the node is taking in (from its header to word 5), the node's
+       held entries, its credits still to return and the headers with its
+       CREDIT bit between its output and the tail add up to 2 in every
+       cycle. An entry is freed, and its credit owed, at the seed's
+       Update-DR, at the timeout of a seed never updated, or when FLUSH drops
+       it. No SEED header reaches a node whose two entries are held, no seed
+       is written into a held entry, and neither credit count exceeds 2.
+   * - ``ssn_slots``
+     - A header reaches each node's input and the tail exactly every six
+       cycles, the first one j + 1 cycles after reset at ring register j.
+       Each node passes the first bit one cycle on, never receives its own
+       CREDIT bit, and adds its bit, alone, to every header that passes
+       while it owes a credit. A request to the node leaves as the node's
+       ready response, or with none ready as a free EMPTY slot with tag and
+       data 0. A free EMPTY slot or one reserved for the node leaves with the
+       ready response if there is one. A filled slot carries KIND, tag and
+       data of the node's response register and the node's ADDR. Every other
+       slot, group requests included, leaves with KIND, ADDR, tag and data
+       unchanged.
+
+Each job has three tasks, all with ``smtbmc yices``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Groups
+     - Mode
+   * - ``prove``
+     - both nodes in group 0, so a group request reaches both
+     - k-induction, depth 4, unbounded
+   * - ``split``
+     - node 0 in group 0, node 1 in group 1
+     - k-induction, depth 4, unbounded
+   * - ``cover``
+     - both nodes in group 0
+     - cover, depth 30
+
+The induction closes with strengthening assertions, which are checked like
+the properties: the first bits in the ring follow the host's word counter,
+each node counts the words as the host sends them, the seed queue fills from
+its head and the harness's copy of the updated seed matches the node's
+(``ssn_credit``), and each node decides a slot as the properties do and
+keeps its response register until the slot's last word (``ssn_slots``). The
+cover task fails unless every cover statement is reached. In ``ssn_credit``
+they are a seed sent to each node and to both at once, both entries held
+with no host credit, an update, a timeout without update, a FLUSH drop and a
+credit at the tail. In ``ssn_slots`` they are a request filled and one
+cleared, a free and a reserved EMPTY slot filled, a group request passed, a
+credit bit added to a response and a response of node 0 passing node 1.
+
+Results
+~~~~~~~
+
+The run below was made with ``python3 scripts/run_formal.py 'ssn_*'``, the
+script of ``make formal``, limited to two cores with ``taskset`` on a machine
+with a load of about 6 on 8 cores. It took 79 s, and every task passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - ``prove``
+     - ``split``
+     - ``cover``
+     - Job total
+   * - ``ssn_credit``
+     - PASS, 3 s
+     - PASS, 4 s
+     - PASS, 44 s
+     - 45 s
+   * - ``ssn_slots``
+     - PASS, 4 s
+     - PASS, 5 s
+     - PASS, 32 s
+     - 33 s
+
+A planted fault in a copy of the RTL made each job fail. With the
+induction's base case of 4 steps, every fault below but the last ended the
+``prove`` task undecided, which fails the job, and a 40-step BMC run of the
+same copy then showed the failure from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Job
+     - Failed at step
+   * - Node returns a credit also at the confirmation of an updated seed
+     - ``ssn_credit``
+     - ``CreditsKept_A``, 23
+   * - Node sets its CREDIT bit in every header
+     - ``ssn_credit``
+     - ``CreditsKept_A``, 4
+   * - Tail drops node 1's CREDIT bit
+     - ``ssn_credit``
+     - ``CreditsKept_A``, 30
+   * - Node writes a new seed into the head entry
+     - ``ssn_credit``
+     - ``FillAtTail_A``, 22
+   * - Node turns a group request into an EMPTY slot
+     - ``ssn_slots``
+     - ``HeaderPassed_A``, 16
+   * - Node fills an EMPTY slot reserved for another node
+     - ``ssn_slots``
+     - ``HeaderPassed_A``, 22
+   * - Node sets the next node's CREDIT bit
+     - ``ssn_slots``
+     - ``CreditBits_A``, 28
+   * - Host sends seven-word slots
+     - ``ssn_slots``
+     - ``HostWord_A``, 2, in the ``prove`` task
+
+Concurrent copies
+~~~~~~~~~~~~~~~~~
+
+``dv/formal/kl_ssn_ring_sva.sv`` holds the properties as concurrent
+assertions, and ``dv/ssn/tb/kl_ssn_bind_ring.sv`` binds them. The
+strengthening assertions are not copied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Bound into
+     - Properties
+   * - ``kl_ssn_node_ring_sva``
+     - every ``kl_ssn_node``
+     - Slot start at the node's input, first bit, credit bits, header and
+       body of every slot, seed buffer room, node credit count
+   * - ``kl_ssn_host_ring_sva``
+     - ``kl_ssn_host``
+     - Slot start at the host's output and at the tail, host credit counts
+   * - ``kl_ssn_credit_sva``
+     - ``kl_ssn_top``
+     - The credit sum of each of the eight nodes
+
+The credit sum reads the host and every node, so it is bound into
+``kl_ssn_top`` and reaches the nodes by name, written out for the eight
+nodes of the reference configuration. The slot-start checks count the
+cycles since reset as well as the phase, because in a ring of eight the
+first header reaches nodes 5 to 7 and the tail more than six cycles after
+reset. In simulation the engines are real, so the copies check the ring
+with real transfers, real PENDING and real hand-overs.
+
+``dv/ssn/tb.f`` lists both files, so every network test runs the copies,
+and ``dv/unit/ssn_ring/run.sh`` compiles them into the ring bench, whose
+host and node mutants therefore meet them too. The 25 tests of
+``dv/tests/cases/ssn_regression.list`` (``KL_SSN_JOBS=2 bash dv/ssn/run.sh``)
+and the 199 checks of the ring bench passed with the copies bound, and none
+fired. The ring bench was also built three times with a planted fault in a
+copy of the RTL. ``CreditsKept_A`` fired for a node that sets its CREDIT bit
+in every header, ``HeaderPassed_A`` for a node that turns a group request
+into an EMPTY slot, and ``OutputStart_A`` for a host that sends seven-word
+slots, each before any check of the bench failed. The network testbench
+was not built with a planted fault, because its build with the copies took
+53 minutes with two jobs on the loaded machine (``KL_SSN_JOBS=2 bash
+dv/ssn/run.sh``).
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The ring has two nodes. Eight nodes are checked by the concurrent copies
+  only.
+* The engine is cut, and its side of the interface is assumed. The node's
+  own assertions (``SeedUpdatePresented_A``, ``OneUpdated_A``,
+  ``SeedFreeHeld_A``, ``UpdateFreeApart_A``, ``CmdStartPresented_A``,
+  ``CmdDoneStarted_A``, ``RspHeld_A``, ``RspNotIdle_A``, ``IdleNoUpdated_A``)
+  check it in simulation, and ``dv/unit/ssn_tdr`` tests the engine.
+* The engine's responses are free, so ``ssn_slots`` shows that a filled slot
+  carries the node's response register, not that the response is right.
+* The host's scheduler, owed counts, errors and sink are outside these
+  proofs, apart from the slot starts and the credit count.
+* The tail returns a credit in the cycle in which the host's word counter
+  reads N modulo 6, and the host decides at word 5. A SEED decision and a
+  credit return therefore never fall in one cycle in a ring of two or of
+  eight nodes (only five nodes would reach it), so the proofs do not cover
+  that case and the host's cover ``CreditAndTakeTogether_C`` cannot be hit
+  in ``kl_ssn_top``.
+
 Protocol models and mutants
 ---------------------------
 
