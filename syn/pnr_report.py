@@ -57,6 +57,8 @@ def main():
     parser.add_argument("--reports", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--results", required=True)
+    parser.add_argument("--clocks", nargs="+", choices=CLOCKS, default=list(CLOCKS),
+                        help="clocks of the block, each of which must have timed paths")
     args = parser.parse_args()
 
     # Check that every input exists
@@ -118,8 +120,14 @@ def main():
         failed.append("router DRC violations")
     if figures["unrouted_nets"]:
         failed.append("unrouted nets")
-    if figures["slack"][("functional", "setup", "WC", "core_clk")] is None:
-        failed.append("no core_clk setup path timed")
+    # Every clock of the block must have timed setup and hold paths
+    for clock in args.clocks:
+        for kind in ("setup", "hold"):
+            if figures["slack"][("functional", kind, "WC", clock)] is None:
+                failed.append(f"no {clock} {kind} path timed")
+    for clock in set(CLOCKS) - set(args.clocks):
+        if any(value is not None for (_, _, _, name), value in figures["slack"].items() if name == clock):
+            failed.append(f"{clock} has timed paths in a block without that clock")
 
     if failed:
         log("FAILED: " + ", ".join(failed))

@@ -4,9 +4,9 @@
 # Usage: syn/run_pnr.sh [top [build folder]]
 # Runs synthesis (flat), floorplan, placement, clock tree, routing and the
 # final reports of the stock OpenROAD flow on ASAP7, then prints the sign-off
-# figures with syn/pnr_report.py. The top is kl_top (the LBIST block) or
-# kl_mbist_top (the memory BIST block), and the build folder defaults to
-# build/pnr/<top>.
+# figures with syn/pnr_report.py. The top is kl_top (the LBIST block),
+# kl_mbist_top (the memory BIST block) or kl_ssn_top (the streaming-scan
+# network), and the build folder defaults to build/pnr/<top>.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -53,6 +53,11 @@ if ! KL_PNR_REPORT="${reports}/kl_pnr_timing.rpt" make "${make_args[@]}" \
 fi
 
 # Report
+# The streaming-scan network has no core clock
+clocks=(core_clk tck)
+if [[ ${top} == kl_ssn* ]]; then
+  clocks=(tck)
+fi
 python3 "${root}/syn/pnr_report.py" --reports "${reports}" --logs "${logs}" \
-  --results "${results}"
+  --results "${results}" --clocks "${clocks[@]}"
 echo "run_pnr.sh: total $(($(date +%s) - start)) s"
