@@ -3,7 +3,8 @@
 #
 # Usage: syn/run_synth.sh [top [rtl files...]]
 # With no arguments the LBIST block (kl_top) is run from rtl/kl_rtl.f, and
-# with kl_mbist_top alone the memory BIST block from rtl/kl_mbist_rtl.f. A
+# with kl_mbist_top or kl_ssn_top alone the memory BIST block from
+# rtl/kl_mbist_rtl.f or the network from rtl/kl_ssn_rtl.f. A
 # subset is given as its top module and its files relative to the repository.
 set -euo pipefail
 
@@ -64,9 +65,16 @@ echo "run_synth.sh: cells per unit, hierarchical"
 whole_block=0
 breakdown=()
 target=()
-if [ $# -eq 0 ] && { [ "${top}" = "kl_top" ] || [ "${top}" = "kl_mbist_top" ]; }; then
-  whole_block=1
-  breakdown=(--breakdown)
+if [ $# -eq 0 ]; then
+  case "${top}" in
+    kl_top | kl_mbist_top)
+      whole_block=1
+      breakdown=(--breakdown)
+      ;;
+    kl_ssn_top)
+      whole_block=1
+      ;;
+  esac
 fi
 # Only the LBIST block has a cell target
 if [ "${top}" = "kl_top" ]; then
@@ -78,7 +86,8 @@ python3 "${root}/syn/report.py" --top "${top}" "${breakdown[@]}" \
 echo "run_synth.sh: logs in ${logs#"${root}"/}"
 
 # Synthesize the whole block flat for the instance total, because a
-# hierarchical run keeps port buffers and unused configuration fields
+# hierarchical run keeps port buffers and unused configuration fields. The
+# gate-level runs take their netlists from here as well.
 if [ "${whole_block}" -eq 1 ]; then
   flat="${root}/build/syn/${top}_flat"
   rm -rf "${flat}"
