@@ -271,14 +271,18 @@ task automatic net_reset_release(input string label);
   for (int unsigned n = 1; n <= 6; n++) begin
     at_edge();
     if (ready_cycle == 0 && src_ready) ready_cycle = n;
+`ifndef KL_SSN_GATE_LEVEL
     if (header_cycle == 0 && u_dut.ring[0].first) header_cycle = n;
+`endif
   end
   check(ready_cycle == ReleaseReadyCycle, $sformatf(
         "%s: src_ready_o first high in cycle %0d after the release, expected %0d", label,
         ready_cycle, ReleaseReadyCycle));
+`ifndef KL_SSN_GATE_LEVEL
   check(header_cycle == ReleaseHeaderCycle, $sformatf(
         "%s: first header in cycle %0d after the release, expected %0d", label, header_cycle,
         ReleaseHeaderCycle));
+`endif
 endtask
 
 // Toggle the access select of the chip TAP side at every falling edge while

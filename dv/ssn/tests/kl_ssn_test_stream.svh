@@ -89,6 +89,8 @@ function automatic void host_slot_sent(input timed_slot_t sent);
 endfunction
 
 // Log the host output
+// It reads the ring inside the RTL, so a build on the netlist leaves it out.
+`ifndef KL_SSN_GATE_LEVEL
 always @(posedge tck) begin
   if (!rst_n) begin
     ring_slots = 0;
@@ -107,6 +109,7 @@ always @(posedge tck) begin
     end
   end
 end
+`endif
 
 // Log the sink
 always @(posedge tck) begin
