@@ -27,7 +27,13 @@ module kl_ssn_sink_mon
   int unsigned word_index = 0;
   bit in_slot = 1'b0;
 
+  // Check the network only after its first reset, because a gate-level run
+  // starts from a state that no reset has cleared
+  bit reset_seen = 1'b0;
+  always @(negedge rst_ni) reset_seen = 1'b1;
+
   function automatic void report_error(input string message);
+    if (!reset_seen) return;
     error_count++;
     if (first_error == "") first_error = message;
     $display("ERROR: ssn sink: %s (t=%0t)", message, $time);
@@ -36,7 +42,7 @@ module kl_ssn_sink_mon
   // Assemble slots and check their framing
   always @(posedge tck_i) begin
     cycle <= cycle + 1;
-    if (!rst_ni) begin
+    if (!rst_ni || !reset_seen) begin
       if (sink_valid_i) report_error("sink_valid_o high during the network reset");
       in_slot = 1'b0;
       word_index = 0;
