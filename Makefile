@@ -18,7 +18,8 @@ SSN_RTL_F := rtl/kl_ssn_rtl.f
 SSN_LINT := verilator --lint-only -Wall -Irtl --top-module kl_ssn_top rtl/kl_lint.vlt
 
 .PHONY: all ci lint test coverage elab formal synth synth-lbist synth-mbist synth-ssn pnr pnr-lbist \
-  pnr-mbist pnr-ssn gls gls-mbist grade model mutants mutants-ci tables format format-check clean
+  pnr-mbist pnr-ssn gls gls-mbist gls-ssn grade model mutants mutants-ci tables format format-check \
+  clean
 
 all: lint test elab
 
@@ -124,15 +125,19 @@ model:
 	bash scripts/run_model.sh
 
 # Top-level test and reset from X on the flat netlist of each block, outside the ten-minute CI
-# Both blocks run even when the first one fails.
+# Every block runs even when an earlier one fails.
 gls:
 	@status=0; \
 	bash dv/gls/run.sh || status=1; \
 	bash dv/gls/run_mbist.sh || status=1; \
+	bash dv/gls/run_ssn.sh || status=1; \
 	exit $$status
 
 gls-mbist:
 	bash dv/gls/run_mbist.sh
+
+gls-ssn:
+	bash dv/gls/run_ssn.sh
 
 # Fault grading of the sample circuit, outside the ten-minute CI
 grade:
