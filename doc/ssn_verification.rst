@@ -539,3 +539,142 @@ decision, which would take a node count of 5 modulo 6. These points are
 listed with ``|`` and their reason. ``make coverage`` prints the reason and
 fails if such a point is ever hit. ``CreditAndTakeTogether_C`` of
 ``kl_ssn_host`` is not hit for the same reason.
+
+Gate-level runs
+---------------
+
+``make gls-ssn`` runs the flat netlist of ``kl_ssn_top``
+(``build/syn/kl_ssn_top_flat/results/asap7/kl_ssn_top/base/1_2_yosys.v``),
+which ``make synth-ssn`` synthesizes after its hierarchical run. ``make gls``
+runs it after the LBIST and memory BIST blocks, and every block runs even
+when an earlier one fails. The script ``dv/gls/run_ssn.sh`` runs
+``make synth-ssn`` first when the netlist is missing or when a file of
+``rtl/kl_ssn_rtl.f``, a header in ``rtl/`` or ``syn/config.mk`` is newer
+than the netlist. The target is not part of ``make ci``, because the
+Verilator build took 54 minutes with two jobs on a shared machine, most of
+it in the one C++ file that holds the tests. A rerun on the same netlist and
+testbench reuses the build and took 68 s. You set the build jobs with
+``KL_JOBS`` (2 by default) and the test with ``KL_GLS_SSN_TEST``.
+
+Test on the netlist
+~~~~~~~~~~~~~~~~~~~
+
+The network testbench is built with Verilator on the netlist in place of
+the network RTL. The eight LBIST instances around it stay RTL, compiled from
+``rtl/kl_rtl.f`` with their assertions, and of ``rtl/kl_ssn_rtl.f`` only
+``kl_ssn_pkg`` is compiled, because the testbench imports it. The cells are
+those of the LBIST gate-level run: flops and clock gate from
+``dv/gls/kl_gls_cells.v``, every other cell from the PDK models.
+
+Every file named ``kl_ssn_bind_*.sv`` is dropped from ``dv/ssn/tb.f``,
+because such files bind assertions into network modules that the flat
+netlist does not have. The build defines ``KL_SSN_GATE_LEVEL``, which leaves
+out the two places where the tests read ``u_dut.ring[0]``: the log of the
+host's output slots in the stream tests and the first-header check of a
+network reset release. It does not define ``KL_GATE_LEVEL``, because that
+would also drop the proof copies bound into the LBIST RTL.
+
+The test is ``deterministic_all``. Every node takes four seeds, register
+writes and reads by node and by group, STATUS polls and a COLLECT, and the
+run results are right only when every seed has arrived whole. Each instance
+runs in dump mode, and every interval signature comes back in a SIGNATURE
+response that is compared with the LBIST model. ``smoke`` sends no seed, and
+``host_registers`` seeds only node 6.
+
+The test starts from zeros (``+verilator+rand+reset+0``) rather than from a
+random state. With ``+verilator+rand+reset+2`` the random history of the
+LBIST assertions fails ``ReleaseAfterTwoEdges_A`` of ``kl_rst_sync`` in
+instance 0 on the first core clock edge (1.176 ns), before any reset. From
+zeros every flop of the netlist with an asynchronous reset still starts at
+1, because its model stores QN. The host's netlist then drives
+``sink_valid_o`` before the first network reset, so the sink monitor checks
+the sink only after that reset, as the LBIST BFMs do.
+
+Reset from X
+~~~~~~~~~~~~
+
+The harness ``kl_ssn_gls_xtb`` in ``dv/gls`` runs the netlist in Icarus with
+every PDK model, the sequential ones included. Nothing has an initial value,
+so every flop starts at X. The harness runs ``tck_i`` at 50 MHz and holds
+``test_en_i``, ``ssn_en_i`` and ``src_valid_i`` low. It drives the chip TAP
+side with a fixed pattern (``chip_tdi_i`` and ``chip_shift_dr_i`` high,
+``chip_sel_access_i`` 0xA5, ``chip_sel_seed_i`` 0x3C) and ``inst_tdo_i``
+with 0x96. It leaves ``rst_ni`` at X for 4 cycles, asserts it between two
+edges, holds it for 40 cycles and releases it. The harness connects
+``kl_ssn_top`` with ``.*``, so a new port stops the build until the harness
+has a signal of that name.
+
+At each point below every output port of ``kl_ssn_top`` is printed and
+checked. A check fails on X or Z in any bit, or on a value other than the
+expected one. ``sink_first_o`` and ``sink_data_o`` only have to be known
+while ``sink_valid_o`` is low, because the specification gives them no value
+there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Expected
+   * - Reset asserted, 0.5 ns later and before a ``tck_i`` edge
+     - ``src_ready_o``, ``sink_valid_o`` and ``err_o`` 0, ``chip_tdo_o``
+       equal to ``inst_tdo_i``. The ``inst_`` outputs are only printed
+   * - 1 ns after the first edge in reset
+     - As above, and each ``inst_`` output equal to its ``chip_`` input
+   * - Chip TAP side and ``inst_tdo_i`` inverted between two edges
+     - The same, the ``inst_`` outputs and ``chip_tdo_o`` following at once
+   * - Reset held for 40 cycles
+     - The same
+   * - First 6 edges after the release
+     - No output bit unknown, ``src_ready_o`` first high on the third edge
+   * - 6 cycles after the release
+     - ``src_ready_o`` 1, the rest as in reset
+   * - READ of the host's ID, FLAGS and CREDITS, CONFIG of GAP (8) on node 0
+       and of WAIT_LIMIT (4096) on node 7, one at a time
+     - Each answered by one RESULT, compared word by word: 0x4B530102, 0,
+       0xAAAA, 8 and 4096. ``sink_valid_o`` is high for its six words and
+       ``sink_first_o`` on the header only
+   * - After the requests
+     - As 6 cycles after the release
+   * - ``ssn_en_i`` high for 4 cycles
+     - Every ``inst_`` output 0, from the nodes' own idle port flops
+   * - ``ssn_en_i`` low for 4 cycles
+     - The ``inst_`` outputs equal to the ``chip_`` inputs again
+
+The harness also prints how many output bits are unknown before the reset
+(68 of 76 in the run below), which shows that the run starts from X. It ends
+with ``gls_ssn_xtb: N passed, M failed``, and a run without that line fails.
+
+Results
+~~~~~~~
+
+``make gls-ssn`` fails when a step cannot run: a missing tool, cell model or
+testbench file, a synthesis that leaves no netlist, a build error, a
+time-out (3,000 s for the test, 300 s for the harness) or a run that ends
+without its summary. The figures below come from ``make synth-ssn`` and
+``make gls-ssn`` on the netlist of this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - ``make synth-ssn``, hierarchical and flat
+     - Flat netlist of 26,845 cells, hierarchical run unchanged at 28,939
+     - 338 s
+   * - ``deterministic_all`` on the netlist, Verilator
+     - TEST PASSED, 317 responses checked, 280 slots sent, 15,613 TCK
+       cycles
+     - 3,253 s to build, 51 s to run
+   * - Reset from X, Icarus
+     - 97 passed, 0 failed
+     - 12 s
+
+These runs leave some things unchecked. Both simulators run at zero delay
+and no SDF is annotated, so timing is checked only by the static timing of
+``make synth-ssn``. The netlist carries none of the network's RTL assertions
+and none of the bind files, so only the model, the monitors and the LBIST
+instances check it. Only one test runs on the netlist, and the host's output
+slots are not logged there. The harness sends no seed and drives no TDR
+transfer, because no LBIST instance is attached to it, so the ``inst_``
+outputs are seen idle and at the chip TAP only.
