@@ -184,6 +184,8 @@ module kl_ssn_tb;
   );
 
   // Test plan cover points, from the ports and the slot stream
+  // The slot stream is the ring inside the RTL, which a netlist does not have.
+`ifndef KL_SSN_GATE_LEVEL
   kl_ssn_cover u_cover (
       .tck_i       (tck),
       .rst_ni      (rst_n),
@@ -205,6 +207,7 @@ module kl_ssn_tb;
       .sel_seed_i  (inst_sel_seed),
       .tdo_i       (inst_tdo)
   );
+`endif
 
   // Test state
   kl_ssn_model ssn = new();

@@ -143,6 +143,9 @@ task automatic inject_at_tail(input slot_t slot, input string label);
   longint unsigned start = cycle;
   kl_ssn_word_t word;
 
+`ifdef KL_SSN_GATE_LEVEL
+  check(1'b0, $sformatf("%s: the tail cannot be reached in a netlist", label));
+`else
   // Wait for node 6 to pass a free EMPTY without credit bits
   do begin
     at_edge();
@@ -158,6 +161,7 @@ task automatic inject_at_tail(input slot_t slot, input string label);
   end
   at_edge();
   release u_dut.u_host.ring_i;
+`endif
 endtask
 
 task automatic test_stray_at_tail();
