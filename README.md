@@ -4,20 +4,22 @@ Konya-LBIST is the design-for-test IP of an automotive SoC with eight core
 partitions. It holds three blocks, each usable on its own, written in
 SystemVerilog for ASAP7 at 425 MHz (core) and 50 MHz (TCK):
 
-- The LBIST block (`kl_top`), release 1.1 (ID register 0x4B4C0101): an
-  at-speed logic BIST and seed-compression controller for one core partition
-  of up to 400 scan chains of 512 flops. Release 1.1 takes the write data of
-  its three macros from falling-edge registers for hold at BC and is
-  otherwise release 1.0.
-- The memory BIST block (`kl_mbist`), release 1.1 (ID register 0x4B4D0101),
-  its first release: a March-based memory BIST controller with built-in
-  redundancy analysis and repair for ASAP7 SRAM macros.
-- The streaming-scan network (`kl_ssn`), in work for release 1.2 (ID
-  register 0x4B530102): a packetized 16-bit ring on the test clock that
-  delivers seeds to eight LBIST instances through their TDRs and collects
-  their results and interval signatures. It is not released yet: its
-  coverage report, formal proofs, gate-level runs and layout are still to
-  come (see the known issues).
+Release 1.2 holds all three blocks, and every ID register reads version
+1.2:
+
+- The LBIST block (`kl_top`, ID register 0x4B4C0102): an at-speed logic
+  BIST and seed-compression controller for one core partition of up to 400
+  scan chains of 512 flops. Since release 1.1 it takes the write data of its
+  three macros from falling-edge registers for hold at BC, and release 1.2
+  changes only its ID register.
+- The memory BIST block (`kl_mbist`, ID register 0x4B4D0102), first released
+  as 1.1: a March-based memory BIST controller with built-in redundancy
+  analysis and repair for ASAP7 SRAM macros. Release 1.2 decodes the
+  collar's removed columns once each.
+- The streaming-scan network (`kl_ssn`, ID register 0x4B530102), first
+  released as 1.2: a packetized 16-bit ring on the test clock that delivers
+  seeds to eight LBIST instances through their TDRs and collects their
+  results and interval signatures.
 
 ## LBIST block
 
@@ -267,10 +269,10 @@ target.
 | `make test` | Unit benches, model self-tests, four-state X test, the three top-level regressions, galois signature check, with coverage data |
 | `make coverage` | Line and branch coverage per unit and the test plan's cover points of each block, from the data of `make test` |
 | `make elab` | Yosys reads each block; no latch outside the clock gate, no loop, undriven or multiply driven net |
-| `make formal` | The SymbiYosys proofs of both blocks at small sizes (six LBIST, five memory BIST), one result line each |
+| `make formal` | The SymbiYosys proofs of the three blocks at small sizes (six LBIST, five memory BIST, four network), one result line each |
 | `make mutants-ci` | The one-line RTL mutants of dv/mutants.tsv of the units listed for CI, each against its test |
 | `make synth` | ASAP7 synthesis and floorplan timing of each block with the stock flow (`synth-lbist`, `synth-mbist`, `synth-ssn`); cells per unit and worst slack (outside CI) |
-| `make pnr` | Each whole block through the stock flow to a routed layout (`pnr-lbist`, `pnr-mbist`, `pnr-ssn`), with sign-off timing at both corners in functional and scan mode (outside CI; `pnr-ssn` has not been run) |
+| `make pnr` | Each whole block through the stock flow to a routed layout (`pnr-lbist`, `pnr-mbist`, `pnr-ssn`), with sign-off timing at both corners in functional and scan mode (outside CI) |
 | `make model` | The two Rumur models of the network's slot protocol (outside CI) |
 | `make gls` | Gate-level runs on the synthesized netlists, and a reset from X in Icarus (outside CI) |
 | `make grade` | Fault grading of the sample circuit, the top-off seeds through the block and the 200-fault verdicts (outside CI) |
@@ -285,10 +287,10 @@ customer's figures.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | under 12,000 | 11,895 | `make synth-lbist` |
-| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +440.6 ps | `make synth-lbist` |
-| Worst hold slack at the fast corner (BC), floorplan | not negative | +7.8 ps | `make synth-lbist` |
-| Layout of release 1.1: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.5 ps (WC), hold +9.1 ps functional and +26.1 ps scan (BC), clock-gate enables +51.5 / +120.1 ps | `make pnr-lbist` |
+| Cells without macros, flat synthesis | under 12,000 | 11,819 | `make synth-lbist` |
+| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +400.5 ps | `make synth-lbist` |
+| Worst hold slack at the fast corner (BC), floorplan | not negative | +14.2 ps | `make synth-lbist` |
+| Layout of release 1.1 (1.2 changes only the ID register): routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.5 ps (WC), hold +9.1 ps functional and +26.1 ps scan (BC), clock-gate enables +51.5 / +120.1 ps | `make pnr-lbist` |
 | Layout of release 1.0 | as above | not met: setup +28.3 ps (WC), hold -3.3 ps (BC) into the seed macro's write data, fixed in 1.1 | `make pnr-lbist` |
 | Cycles between patterns, L = 1, full rate, single capture / pair | L + 4 = 5 | 4 / 5 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, full rate, single / pair | 12 | 11 / 12 | `make test` (measure_pattern_cost) |
@@ -311,7 +313,7 @@ included, so the sum is above the flat figure):
 
 | Unit | Cells |
 |---|---|
-| kl_regs | 2,995 |
+| kl_regs | 2,939 |
 | kl_xmask | 2,871 |
 | kl_prpg | 2,114 |
 | kl_sig | 1,506 |
@@ -320,7 +322,7 @@ included, so the sum is above the flat figure):
 | kl_input_stage | 461 |
 | kl_part | 395 |
 | two kl_rst_sync | 12 |
-| Sum, hierarchical | 12,443 |
+| Sum, hierarchical | 12,387 |
 
 The flat run is the instance figure. `make synth-lbist` takes about 8
 minutes. The GLFSR update takes 288 two-input XORs with the chosen feedback
@@ -359,11 +361,16 @@ with the plan's budget of about 16,000 cells.
 | Deterministic runs of all eight instances fed only through the network, every interval signature against the LBIST model | all equal | passed | `make test` (ssn_deterministic_all) |
 | Port hand-over after a fall of `ssn_en_i`, seed / command | at most 2 (65 + GAP) + WAIT_LIMIT + 65 edges | 38 to 118 / 72 to 128 edges | `make test` (ssn_ssn_en_fall_push, ssn_ssn_en_fall_cmd) |
 | Network reset at every cycle of a seed transfer and of a register write | the update whole or not at all, outputs only on tck edges | passed at 96 and 89 reset points | `make test` (ssn_net_reset_seed_sweep, ssn_net_reset_access_sweep) |
-| Top-level tests of the network testbench | pass | 25 of 25 | `make test` |
+| Top-level tests of the network testbench | pass | 33 of 33 | `make test` |
 | TDR engine unit bench / ring bench | pass | 938 / 199 checks passed | `make test` (unit_ssn_tdr, unit_ssn_ring) |
 | Protocol models | no error, each under 300 s | message model 6,339,820 states, head and tail model 2,616,510 states, no error | `make model` |
 | Mutants, 20 rows | at most 2 waived | 17 killed, 1 proved equivalent (M78), 2 waived (M76, M77) | `make mutants-ci` |
-| Cells, hierarchical synthesis | about 16,000 | 28,939 (over, see known issues) | `make synth-ssn` |
+| RTL line / branch coverage, whole network regression | at least 90% each | 99.1% / 99.6% (115 of 116, 253 of 254, 6 points excluded with their reasons) | `make coverage` |
+| Test plan cover points hit | all | 85 of 85, and 3 meeting cases that cannot occur with eight nodes waived with their reason (45 of 46 RTL cover properties) | `make coverage` |
+| Formal proofs at small sizes, host and two nodes or one engine | all pass | 4 of 4 pass, unbounded by k-induction (`ssn_credit`, `ssn_slots` at depth 4; `ssn_tdr`, `ssn_order` see doc/ssn_verification.rst) | `make formal` |
+| Gate-level `deterministic_all` on the flat netlist / reset from X | pass | TEST PASSED / 97 of 97 checks | `make gls-ssn` |
+| Layout at 50 MHz: routed, router DRC, setup slack at WC, hold slack at BC | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +7,669.5 ps (WC), hold +31.2 ps (BC, +67.7 ps at WC), 26,693 cells at 41.5 % utilization | `make pnr-ssn` |
+| Cells, hierarchical / flat synthesis | about 16,000 | 28,939 / 26,845 (over, see known issues) | `make synth-ssn` |
 | Worst setup slack at WC / hold slack at BC, 50 MHz, floorplan | not negative | +7,976.3 ps / +30.8 ps | `make synth-ssn` |
 
 Per-unit cells from the hierarchical run of `make synth-ssn`:
@@ -424,7 +431,7 @@ None of them is a known data corruption or hang in any block.
   from the input ports (design review row LR-1). The falling-edge input stage
   fixed it, and the second layout passed.
 - The flat cell count moves with small RTL changes, because the mapping of
-  the XOR trees changes. It is 11,895 on release 1.1 (11,443 on 1.0, before
+  the XOR trees changes. It is 11,819 on release 1.2 and was 11,895 on 1.1 (11,443 on 1.0, before
   the 384 falling-edge write-data flops), and an intermediate commit of
   release 1.0 gave 12,682, over the target, so the margin is thin.
 - The clean-clone CI run of all three blocks (`.ci/run`, which calls
@@ -551,11 +558,41 @@ None of them is a known data corruption or hang in any block.
 
 ### Streaming-scan network
 
-- The block is not released. Its coverage report (`make coverage` reports
-  the LBIST and memory BIST blocks only, although the network's runs leave
-  coverage data), its SymbiYosys proofs, its gate-level runs and its layout
-  (`make pnr-ssn`, not run) are still to be done, and the ID register
-  already reads version 1.2.
+- Three meeting cases of the specification (a credit or the last owed
+  response reaching the tail in the cycle of a decision, and a SEED taking
+  a credit in the cycle the tail returns one) cannot occur with eight
+  nodes, because every header reaches the tail two cycles into a slot and
+  every decision falls in a slot's last cycle. Their cover points are
+  waived with that reason, `make coverage` fails if one is ever hit, and
+  the RTL cover property CreditAndTakeTogether_C of kl_ssn_host is not hit.
+  They occur only in a host built for five nodes, which no bench runs.
+- One line of kl_ssn_node (the second seed entry chosen while the first is
+  free) and the test-enable branch of kl_rst_sync are not reached by any
+  test. The line looks unreachable, but no proof says so. The kl_sync
+  exclusion matches by source text and also takes out the normal arm.
+- The test `stray_at_tail` forces the host's ring input to bring a request
+  back to the tail, because no working node lets one through. It is the
+  only test that forces a signal inside the design. `flags_meet` and
+  `wait_limit_goes` show their meeting only in coverage, and
+  `scan_reset_bypass` checks little, because the specification gives no
+  timing for the bypassed reset.
+- The ring proofs (`ssn_credit`, `ssn_slots`) run a host and two nodes with
+  the TDR engines cut to their interface rules, which the proofs assume.
+  Only the concurrent copies in the network testbench check the eight-node
+  ring, and simulation does not check the rule that no seed update, seed
+  release or `cmd_start_o` comes while the engine is idle. The harnesses
+  read registers of the host and nodes by name.
+- The gate-level test runs from zeros rather than from a random state,
+  because a random start fails the LBIST instances' own reset assertions
+  before any reset. The flat netlist drives `sink_valid_o` before the first
+  network reset, so the sink monitor checks only after it. Only the Icarus
+  reset check starts from X, and it has no LBIST instance attached. Both
+  run at zero delay. The netlist build of the testbench took 54 minutes on
+  2 jobs of a loaded machine. That run predates the slot-stream cover
+  module, which a netlist build now leaves out; after it the netlist build
+  was checked with Verilator's lint only.
+- The layout's detailed routing took 6,210 s on 3 threads of a machine
+  shared with other builds, and the whole `make pnr-ssn` about 2 hours.
 - The synthesized network is about 1.8 times the plan's budget of about
   16,000 cells. A node with its TDR engine takes about 3,300 cells against
   the plan's 1,700: its two seeds, command, response and shift registers
