@@ -367,7 +367,7 @@ with the plan's budget of about 16,000 cells.
 | Mutants, 20 rows | at most 2 waived | 17 killed, 1 proved equivalent (M78), 2 waived (M76, M77) | `make mutants-ci` |
 | RTL line / branch coverage, whole network regression | at least 90% each | 99.1% / 99.6% (115 of 116, 253 of 254, 6 points excluded with their reasons) | `make coverage` |
 | Test plan cover points hit | all | 85 of 85, and 3 meeting cases that cannot occur with eight nodes waived with their reason (45 of 46 RTL cover properties) | `make coverage` |
-| Formal proofs at small sizes, host and two nodes or one engine | all pass | 4 of 4 pass, unbounded by k-induction (`ssn_credit`, `ssn_slots` at depth 4; `ssn_tdr`, `ssn_order` see doc/ssn_verification.rst) | `make formal` |
+| Formal proofs at small sizes, host and two nodes or one engine | all pass | 4 of 4 pass, unbounded by k-induction at depth 4 (`ssn_credit`, `ssn_slots`, `ssn_tdr`, `ssn_order`), 3 to 46 s each | `make formal` |
 | Gate-level `deterministic_all` on the flat netlist / reset from X | pass | TEST PASSED / 97 of 97 checks | `make gls-ssn` |
 | Layout at 50 MHz: routed, router DRC, setup slack at WC, hold slack at BC | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +7,669.5 ps (WC), hold +31.2 ps (BC, +67.7 ps at WC), 26,693 cells at 41.5 % utilization | `make pnr-ssn` |
 | Cells, hierarchical / flat synthesis | about 16,000 | 28,939 / 26,845 (over, see known issues) | `make synth-ssn` |
