@@ -336,9 +336,9 @@ bind every block and those of its specification.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | planned about 10,000 | 23,034 (see known issues) | `make synth-mbist` |
-| Worst setup slack at WC, 425 MHz, floorplan, flat / hierarchical | not negative | +114.0 ps / +369.5 ps | `make synth-mbist` |
-| Worst hold slack at BC, floorplan, flat | not negative | +17.9 ps | `make synth-mbist` |
+| Cells without macros, flat synthesis | planned about 10,000 | 23,176 (see known issues) | `make synth-mbist` |
+| Worst setup slack at WC, 425 MHz, floorplan, flat / hierarchical | not negative | +185.4 ps / +348.9 ps | `make synth-mbist` |
+| Worst hold slack at BC, floorplan, flat | not negative | +6.9 ps | `make synth-mbist` |
 | Overhead of a pass, clean runs of every built-in program on every memory alone and on all three | at most 16 cycles, exactly as specified | 6 cycles a pass and 2 for the run start, every pass exactly as the formula | `make test` (builtin_mats_plus, builtin_march_cm, builtin_march_ss, builtin_retention) |
 | Overhead of a raw test followed by a repair load, without and with a following pass | 8 and 10 cycles | 8 and 10, as specified | `make test` (repair_no_verify) |
 | Random fault sets judged by the exhaustive solver: 2/2, 2/0 and 1/2 spares | at least 300 each, every verdict equal | 306, 302 and 305 judged, all equal, every solution valid, verify and functional sweep clean | `make test` (repair_random) |
@@ -500,12 +500,14 @@ None of them is a known data corruption or hang in any block.
   collar's column decode and failing-column extraction and of the registers'
   repair read. None of these changes is in the routed layout. Its detailed
   routing took 2.1 hours on 4 cores of a machine shared with other builds,
-  and its flat synthesis gave 24,385 cells, not the 23,034 of `make
+  and its flat synthesis gave 24,385 cells, not the 23,176 of `make
   synth-mbist` on the current RTL. The routed design has 25,737 cells
   without fill and tap cells at 22.7 % utilization of the fixed 196 um core,
   which the 2048 x 39 macro's height sets.
-- The flat synthesis gives 23,034 cells against the architecture's budget
-  of about 10,000, down from 23,805 after two attempts. In the first, the
+- The flat synthesis gives 23,176 cells on release 1.2 (23,034 before the
+  ID register changed, within the spread of nearly the same RTL) against
+  the architecture's budget of about 10,000, down from 23,805 after two
+  attempts. In the first, the
   collar decodes each removed column once, into a thermometer of its
   16-column group and one of its offset that one AND-OR per column joins,
   and the extraction joins flags for at least one, two and three failing
@@ -525,9 +527,12 @@ None of them is a known data corruption or hang in any block.
   extraction (2,414 cells in the hierarchical netlist), two 3-to-1 steering
   multiplexers per column, the compare with its raw or repaired select, the
   read data gate, and the buffers for the selects that reach every column.
-  No path fails at the floorplan. The worst setup path (+114.0 ps flat) is
-  the half-cycle path from the falling-edge APB data register through the
-  REP_COLS check to the enables of the program registers.
+  No path fails at the floorplan. Before the ID change the worst setup
+  path (+114.0 ps flat) was the half-cycle path from the falling-edge APB
+  data register through the REP_COLS check to the enables of the program
+  registers. On release 1.2 it is the functional reset synchronizer through
+  an unbuffered inverter of fanout 262 to the `memN_busy_o` ports (+185.4
+  ps), a placement-free figure that the layout would buffer.
 - Four mutants (M43, M50, M58 and M62) survive every test and are proved
   equivalent instead (doc/mutant_proofs.rst). The proof of M58 has two
   parts, one at the controller's ports and one at the registers' ports, and
