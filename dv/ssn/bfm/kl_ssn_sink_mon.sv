@@ -28,7 +28,8 @@ module kl_ssn_sink_mon
   bit in_slot = 1'b0;
 
   // Check the network only after its first reset, because a gate-level run
-  // starts from a state that no reset has cleared
+  // starts from a state that no reset has cleared. A bench may start with the
+  // reset asserted, which no negedge shows, so a low level at an edge counts.
   bit reset_seen = 1'b0;
   always @(negedge rst_ni) reset_seen = 1'b1;
 
@@ -42,6 +43,7 @@ module kl_ssn_sink_mon
   // Assemble slots and check their framing
   always @(posedge tck_i) begin
     cycle <= cycle + 1;
+    if (!rst_ni) reset_seen = 1'b1;
     if (!rst_ni || !reset_seen) begin
       if (sink_valid_i) report_error("sink_valid_o high during the network reset");
       in_slot = 1'b0;
