@@ -344,6 +344,184 @@ What the proofs leave out
   that case and the host's cover ``CreditAndTakeTogether_C`` cannot be hit
   in ``kl_ssn_top``.
 
+TDR engine and response-order proofs
+------------------------------------
+
+Two SymbiYosys jobs prove what the engine drives into an LBIST instance and
+what a node does with the engine's responses. They run with the other proofs
+in ``make formal``, and you run them alone with::
+
+    python3 scripts/run_formal.py 'ssn_tdr*' 'ssn_order*'
+
+Both are unbounded proofs by k-induction with ``smtbmc`` and Bitwuzla, at an
+induction depth of 4. The network package keeps its product sizes (64-bit
+TDRs, 16-bit wait limit, 8-bit GAP, 7-bit read counter), so the proofs cover
+every WAIT_LIMIT, GAP, COLLECT range and job. Every harness starts in reset
+and makes its resets as ``kl_ssn_top`` does, ``rst_ni`` through
+``kl_rst_sync`` for the units and through the ``kl_sync`` without a reset
+for the port flops, with ``test_en_i`` tied to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Harness and free inputs
+     - Assumptions
+   * - ``ssn_tdr``, task ``transfer``
+     - ``kl_ssn_tdr`` on one clock. ``rst_ni``, ``ssn_en_i``, ``hold_i``,
+       ``rsp_ready_i``, the settings, ``chip_i`` and ``inst_tdo_i`` free at
+       every cycle
+     - The node's job contract: a presented job stays until
+       ``seed_update_o``, ``cmd_start_o`` or a ``seed_free_o`` with no seed
+       updated, and changes otherwise only while ``hold_i`` and ``idle_o``
+       are high, the rule that ``kl_ssn_node`` follows
+   * - ``ssn_tdr``, task ``edges``
+     - The same engine with ``multiclock on``. ``tck_i``, ``rst_ni`` and
+       every other input free at each solver step, so the network reset can
+       fall anywhere between two edges
+     - None
+   * - ``ssn_order``
+     - ``kl_ssn_node`` (index 1, group 0) with its engine, ``ring_i``,
+       ``ssn_en_i``, ``chip_i`` and ``inst_tdo_i`` free
+     - A header every six words once the first has come, and no response
+       slot arriving with the node's own address
+
+The job contract of ``transfer`` is stricter than the ``job_i`` row of the
+unit interfaces page, which lets the node change the job whenever
+``idle_o`` is high. That row alone is not enough: a node that changes the
+job on the edge that starts a transfer makes the engine load the new job
+into a transfer chosen for the old one, and a bounded run with that rule
+reaches an access Update-DR, in cycle 70, built from a presented seed. The
+paragraph on edge counts in the same page states the stricter rule.
+
+The ring input of ``ssn_order`` is otherwise free: seeds without credits,
+commands while one is held and unknown kinds all reach the node, so the
+order holds whatever the host sends.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Property
+   * - ``ssn_tdr`` (``transfer``)
+     - While the node has the port, a transfer is one capture edge with
+       exactly one select, 64 shift edges of the same TDR without a break,
+       and an update of the same TDR or none on the next edge. No shift or
+       update comes outside a transfer.
+   * -
+     - An Update-DR comes only after the capture of its transfer showed
+       PENDING = 0 on ``inst_tdo_i`` (status bit 0 for the seed TDR, bit 32
+       for the access TDR), and for a seed a level below 64 (bit 9).
+   * -
+     - The 64 bits shifted in before a seed update are the presented seed. An
+       access update carries VALID, WRITE for a WRITE, the register address
+       of a WRITE or READ, the data of a WRITE, and a golden-table word
+       address for a COLLECT.
+   * -
+     - A capture comes at least GAP edges (1 for a GAP of 0) after the edge
+       that ended the last transfer.
+   * -
+     - After an update, every capture is of the same TDR until a capture of
+       it shows PENDING = 0 or the engine gives the item up at its wait
+       limit.
+   * -
+     - The port select changes only between transfers, never while an
+       updated item waits for that capture, and only with the port flops at
+       0 in that cycle and the one before. While the chip TAP has the port,
+       the engine's port flops are 0.
+   * -
+     - A response that waits for ``rsp_ready_i`` stays valid and unchanged
+       until the node takes it.
+   * - ``ssn_tdr`` (``edges``)
+     - ``inst_o`` changes only at rising edges of ``tck_i``, apart from
+       following ``chip_i`` while the chip TAP has the port.
+   * -
+     - From the first rising edge that samples the network reset until the
+       reset ends, ``inst_o`` is ``chip_i`` and the port flops and the port
+       select are 0.
+   * - ``ssn_order``
+     - The node takes a response (from the engine, or its own CONFIG and
+       FLUSH answers) only once the last one has left, so none is
+       overwritten.
+   * -
+     - A response slot with the node's address leaves only while a response
+       is held and none is being sent. It carries the held response's kind,
+       tag and four data words, an engine ERROR with the node's index as
+       ADDR, and the CREDIT bits of the header it replaced. Slots leave in
+       the order the responses were taken.
+   * -
+     - A held response fills the first free EMPTY slot, EMPTY slot reserved
+       for the node or request to the node whose header reaches the node.
+
+The induction needs strengthening assertions that tie the harness's
+transfer follower to the engine (phase, step, the captured status bits in
+the shift register, the loaded word, the gap countdown and the items in
+flight) and the response follower to the node (word position, response
+register, slot in progress). They are asserted like the properties, so a
+wrong one fails the proof rather than weakening it.
+
+Each proof was run once against a copy of the RTL with a deliberate fault,
+and failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Fault in the copy
+     - Result
+   * - ``ssn_tdr`` (``transfer``)
+     - The engine updates without checking PENDING
+     - Induction fails. A bounded run of 80 cycles reaches an update in
+       cycle 70 after a capture that showed PENDING = 1
+   * - ``ssn_tdr`` (``edges``)
+     - The port flops take ``rst_ni`` as an asynchronous reset
+     - Induction fails. A bounded run finds ``inst_o`` changing between two
+       edges at solver step 8
+   * - ``ssn_order``
+     - CONFIG and FLUSH write the response register while it is full
+     - Induction fails. A bounded run finds a FLUSH answer written over a
+       held response in cycle 15
+
+Cover runs, which ``make formal`` does not repeat, reached a seed update, a
+WRITE update and a COLLECT update in cycle 70 and the confirming capture of
+a seed in cycle 71 of ``transfer``, and an engine response leaving in a slot
+in cycle 76 of ``ssn_order``. With ``python3 scripts/run_formal.py -j 2``
+both jobs passed in 6 s on the shared build machine.
+
+Concurrent copies
+~~~~~~~~~~~~~~~~~
+
+``dv/formal/kl_ssn_tdr_sva.sv`` holds the same properties as concurrent
+assertions: ``kl_ssn_tdr_sva`` for the engine, including a check of the
+node's job contract that the ``transfer`` task assumes, and
+``kl_ssn_order_sva`` for the node. ``dv/ssn/tb/kl_ssn_bind_tdr.sv`` binds
+them into every ``kl_ssn_tdr`` and ``kl_ssn_node`` of the network testbench,
+and ``dv/unit/ssn_tdr/kl_ssn_tdr_bind.sv`` binds the engine module into the
+engine bench. The check that the port moves only at rising edges is
+clocked by a signal that toggles at every edge of ``tck_i`` and every fall
+of ``rst_ni``, so a change between two of them fails it.
+
+With the copies bound, ``dv/ssn/run.sh`` passed all 25 tests of
+``ssn_regression.list`` and the engine bench passed its 938 checks. The
+engine faults of the table above, built into the engine bench, stop it at
+``UpdateClear_A`` and at ``PortOnEdges_A``.
+
+What the proofs leave out:
+
+* How long the engine waits and re-captures before it gives up, the
+  responses it makes and the hand-over bound. The engine bench checks
+  those.
+* The gap after a network reset. The reset cuts every transfer, and the
+  first capture after it may come sooner than GAP edges after the last
+  update.
+* The job contract of the node is assumed in ``transfer`` and checked in
+  simulation only.
+* ``ssn_order`` starts at the engine's handshake. That the host offers a
+  slot in time is part of the ring proofs.
+
 Protocol models and mutants
 ---------------------------
 
