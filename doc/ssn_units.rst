@@ -69,8 +69,11 @@ boundary with ``hold_i``, waits for ``idle_o`` and does the work itself.
      - in
      - The next seed (the oldest seed not yet updated) or the next WRITE,
        READ or COLLECT, in arrival order. Held stable until the engine
-       consumes it with ``seed_update_o``, ``seed_free_o`` or
-       ``cmd_start_o``, and changed otherwise only while ``idle_o`` is high
+       consumes it with ``seed_update_o``, ``cmd_start_o`` or a
+       ``seed_free_o`` while no seed is updated, and changed otherwise only
+       while ``hold_i`` and ``idle_o`` are both high. An engine that sees the
+       job change while only ``idle_o`` is high can build an access update
+       from a presented seed
    * - ``seed_update_o``
      - out
      - Pulse at the Update-DR of the presented seed. The node frees its
