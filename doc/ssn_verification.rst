@@ -498,9 +498,9 @@ Concurrent copies
 assertions: ``kl_ssn_tdr_sva`` for the engine, including a check of the
 node's job contract that the ``transfer`` task assumes, and
 ``kl_ssn_order_sva`` for the node. ``dv/ssn/tb/kl_ssn_bind_tdr.sv`` binds
-them into every ``kl_ssn_tdr`` and ``kl_ssn_node`` of the network testbench,
-and ``dv/unit/ssn_tdr/kl_ssn_tdr_bind.sv`` binds the engine module into the
-engine bench. The check that the port moves only at rising edges is
+the engine module into every ``kl_ssn_tdr`` of the network testbench and
+into the engine bench, and ``dv/ssn/tb/kl_ssn_bind_order.sv`` binds the node
+module into every ``kl_ssn_node`` of the network testbench. The check that the port moves only at rising edges is
 clocked by a signal that toggles at every edge of ``tck_i`` and every fall
 of ``rst_ni``, so a change between two of them fails it.
 

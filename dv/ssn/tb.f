@@ -16,3 +16,4 @@ dv/ssn/tb/kl_ssn_cover.sv
 dv/ssn/tb/kl_ssn_tb.sv
 dv/ssn/tb/kl_ssn_bind_ring.sv
 dv/ssn/tb/kl_ssn_bind_tdr.sv
+dv/ssn/tb/kl_ssn_bind_order.sv

@@ -1,4 +1,4 @@
-// TDR engine and response order checks in the network
+// TDR engine checks
 
 bind kl_ssn_tdr kl_ssn_tdr_sva u_tdr_sva (
     .tck_i,
@@ -22,18 +22,4 @@ bind kl_ssn_tdr kl_ssn_tdr_sva u_tdr_sva (
     .decide,
     .give_up,
     .old_q
-);
-
-bind kl_ssn_node kl_ssn_order_sva #(
-    .NodeIndex(NodeIndex)
-) u_order_sva (
-    .tck_i,
-    .rst_ni,
-    .ring_i,
-    .ring_o,
-    .rsp_take,
-    .config_write,
-    .flush_write,
-    .rsp,
-    .rsp_d
 );
