@@ -366,7 +366,7 @@ with the plan's budget of about 16,000 cells.
 | Protocol models | no error, each under 300 s | message model 6,339,820 states, head and tail model 2,616,510 states, no error | `make model` |
 | Mutants, 20 rows | at most 2 waived | 17 killed, 1 proved equivalent (M78), 2 waived (M76, M77) | `make mutants-ci` |
 | RTL line / branch coverage, whole network regression | at least 90% each | 99.1% / 99.6% (115 of 116, 253 of 254, 6 points excluded with their reasons) | `make coverage` |
-| Test plan cover points hit | all | 85 of 85, and 3 meeting cases that cannot occur with eight nodes waived with their reason (45 of 46 RTL cover properties) | `make coverage` |
+| Test plan cover points hit | all | 85 of 85, and 3 meeting cases that cannot occur with eight nodes waived with their reason (45 of 46 RTL cover properties, counted over every copy of their module) | `make coverage` |
 | Formal proofs at small sizes, host and two nodes or one engine | all pass | 4 of 4 pass, unbounded by k-induction at depth 4 (`ssn_credit`, `ssn_slots`, `ssn_tdr`, `ssn_order`), 3 to 46 s each | `make formal` |
 | Gate-level `deterministic_all` on the flat netlist / reset from X | pass | TEST PASSED / 97 of 97 checks | `make gls-ssn` |
 | Layout at 50 MHz: routed, router DRC, setup slack at WC, hold slack at BC | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +7,669.5 ps (WC), hold +31.2 ps (BC, +67.7 ps at WC), 26,693 cells at 41.5 % utilization | `make pnr-ssn` |
@@ -387,7 +387,8 @@ All three blocks share one CI run:
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Clean-clone CI of all three blocks, empty HOME, 2 cores (`taskset -c 2,3`) of a machine running other builds | under 90 minutes on 2 cores | 80.1 minutes (4,806 s), passed: 163 runs passed, 80 mutant rows killed, proved or waived, 11 proofs | `.ci/run` (`make ci`) |
+| Clean-clone CI of release 1.2, empty HOME, all 8 cores of a machine running other builds | under 120 minutes | 25.5 minutes (1,530 s), passed: 171 runs passed, 80 mutant rows killed, proved or waived, 15 proofs, coverage of all three blocks | `.ci/run` (`make ci`) |
+| Clean-clone CI of all three blocks before the network's coverage, proofs and 8 added tests, empty HOME, 2 cores (`taskset -c 2,3`) of a machine running other builds | under 90 minutes on 2 cores | 80.1 minutes (4,806 s), passed: 163 runs passed, 80 mutant rows killed, proved or waived, 11 proofs | `.ci/run` (`make ci`) |
 | Clean-clone CI of the LBIST and memory BIST blocks alone, the same way (`taskset -c 0,1`) | under 90 minutes on 2 cores | 64.2 minutes (3,849 s), passed | `.ci/run` (`make ci`) |
 
 Per-unit cells from the hierarchical run of `make synth-mbist` (port buffers
@@ -434,7 +435,16 @@ None of them is a known data corruption or hang in any block.
   the XOR trees changes. It is 11,819 on release 1.2 and was 11,895 on 1.1 (11,443 on 1.0, before
   the 384 falling-edge write-data flops), and an intermediate commit of
   release 1.0 gave 12,682, over the target, so the margin is thin.
-- The clean-clone CI run of all three blocks (`.ci/run`, which calls
+- The 2-core CI figure was not measured again for release 1.2, which adds
+  8 network tests, 4 proofs and the network's coverage report. On all 8
+  cores of a shared machine the release took 25.5 minutes: elab 9 s,
+  formal 702 s, lint 846 s, mutants-ci 1,481 s and test 1,522 s side by
+  side, then coverage 3 s. The new proofs take 3 to 46 s each and the new
+  tests 57 s together, but the network testbench with the proof copies
+  bound in builds more slowly, so the 2-core time is expected to grow by
+  some minutes and has not been measured.
+- The clean-clone CI run of all three blocks before the network's closure
+  (`.ci/run`, which calls
   `make ci`) took 80.1 minutes on 2 cores (`taskset -c 2,3`, empty HOME):
   elab 10 s, formal 2,206 s, lint 2,360 s, mutants-ci 4,254 s and test
   4,801 s side by side, then coverage 3 s. The network's testbench built in
