@@ -499,8 +499,8 @@ None of them is a known data corruption or hang in any block.
   sequential cells, because the PDK's flop models race in Verilator. The
   reset from X runs in Icarus on the PDK models.
 - The gate-level tests of the LBIST block (`smoke`) and of the memory BIST
-  block (`repair_cell_row`) were not run again on release 1.2, whose only
-  change to either netlist is the ID register. Their reset-from-X checks
+  block (`repair_cell_row`) were not run again on release 1.2, whose
+  LBIST change is the ID register alone. Their reset-from-X checks
   were run on the 1.2 netlists of `make synth-lbist` and `make
   synth-mbist` with the Icarus commands of `make gls`, outside the script:
   59 of 59 and 57 of 57 checks pass, the ID reads included.
