@@ -512,7 +512,7 @@ None of them is a known data corruption or hang in any block.
 ### Memory BIST block
 
 - The routed layout (`make pnr-mbist`) was made of older RTL, with the ID
-  register at 0x4B4D0001 instead of 0x4B4D0101 and before the rework of the
+  register at 0x4B4D0001 instead of 0x4B4D0102 and before the rework of the
   collar's column decode and failing-column extraction and of the registers'
   repair read. None of these changes is in the routed layout. Its detailed
   routing took 2.1 hours on 4 cores of a machine shared with other builds,
