@@ -17,7 +17,7 @@ def log(msg):
 
 def read_timing(path):
     """Parse the summary lines written by syn/pnr_timing.tcl."""
-    figures = {"slack": {}, "gate": {}}
+    figures = {"slack": {}, "gate": {}, "clocks": []}
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, start=1):
             words = line.split()
@@ -31,6 +31,8 @@ def read_timing(path):
                 figures["slack"][(words[1], words[2], words[3], words[4])] = value
             elif words[0] == "gate_enable_slack" and len(words) == 5:
                 figures["gate"][(words[1], words[2], words[3])] = float(words[4])
+            elif words[0] == "clock_port" and len(words) == 2 and words[1] in CLOCKS:
+                figures["clocks"].append(words[1])
             elif words[0] in ("parasitics",) and len(words) == 2:
                 figures[words[0]] = words[1]
             elif words[0] in ("clock_gates", "instances", "unrouted_nets") and len(words) == 2:
@@ -57,8 +59,6 @@ def main():
     parser.add_argument("--reports", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--results", required=True)
-    parser.add_argument("--clocks", nargs="+", choices=CLOCKS, default=list(CLOCKS),
-                        help="clocks of the block, each of which must have timed paths")
     args = parser.parse_args()
 
     # Check that every input exists
@@ -85,9 +85,12 @@ def main():
                 for kind in ("setup", "hold"):
                     if (mode, kind, corner, clock) not in figures["slack"]:
                         absent.append(f"{mode} {kind} slack {corner} {clock}")
+    if not figures["clocks"]:
+        absent.append("clock ports")
     if absent:
         log("timing summary lacks: " + ", ".join(absent))
         return 1
+    print("Clocks of the block: " + ", ".join(figures["clocks"]))
     drc = count_drc(drc_path)
 
     # Print the figures
@@ -121,11 +124,11 @@ def main():
     if figures["unrouted_nets"]:
         failed.append("unrouted nets")
     # Every clock of the block must have timed setup and hold paths
-    for clock in args.clocks:
+    for clock in figures["clocks"]:
         for kind in ("setup", "hold"):
             if figures["slack"][("functional", kind, "WC", clock)] is None:
                 failed.append(f"no {clock} {kind} path timed")
-    for clock in set(CLOCKS) - set(args.clocks):
+    for clock in set(CLOCKS) - set(figures["clocks"]):
         if any(value is not None for (_, _, _, name), value in figures["slack"].items() if name == clock):
             failed.append(f"{clock} has timed paths in a block without that clock")
 

@@ -18,6 +18,13 @@ set parasitics rcx
 set out [open $::env(KL_PNR_REPORT) w]
 puts $out "parasitics $parasitics"
 
+# Name the clocks whose ports the block has
+foreach {clock port} {core_clk clk_i tck tck_i} {
+  if {[llength [get_ports -quiet $port]]} {
+    puts $out "clock_port $clock"
+  }
+}
+
 # Return the worst slack of the paths found, or none
 # The slack is read at once, because the next search frees the path objects.
 proc worst_path_slack {args} {

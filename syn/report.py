@@ -110,11 +110,14 @@ def main():
     if glue:
         print(f"{'(top level)':<20} {args.top:<16} {glue:>8} {0:>7}")
     print(f"{'Total':<20} {'':<16} {total:>8} {total_macros:>7}")
+    failed = []
     if args.breakdown:
         print(f"Cells without macros, hierarchical: {total} (port buffers included)")
     elif args.target:
         verdict = "within" if total < args.target else "over"
         print(f"Cells without macros: {total}, {verdict} the target of {args.target}")
+        if total >= args.target:
+            failed.append(f"{total} cells, not under {args.target}")
     else:
         print(f"Cells without macros: {total}")
 
@@ -131,7 +134,18 @@ def main():
         tns = slack.get(("setup_tns", corner))
         print(f"Corner {corner}: worst setup slack {setup} ps, setup TNS {tns} ps, "
               f"worst hold slack {hold} ps")
+        # A missing figure cannot pass
+        for kind, value in (("setup", setup), ("hold", hold)):
+            if value is None:
+                failed.append(f"no worst {kind} slack at {corner}")
+            elif value < 0:
+                failed.append(f"negative {kind} slack at {corner} ({value:.1f} ps)")
     print(f"Worst setup slack at the slow corner (WC): {slack[key]:.1f} ps")
+
+    if failed:
+        log("FAILED: " + ", ".join(failed))
+        return 1
+    log("passed")
     return 0
 
 

@@ -53,11 +53,7 @@ if ! KL_PNR_REPORT="${reports}/kl_pnr_timing.rpt" make "${make_args[@]}" \
 fi
 
 # Report
-# The streaming-scan network has no core clock
-clocks=(core_clk tck)
-if [[ ${top} == kl_ssn* ]]; then
-  clocks=(tck)
-fi
+# The timing report names the clocks whose ports the block has.
 python3 "${root}/syn/pnr_report.py" --reports "${reports}" --logs "${logs}" \
-  --results "${results}" --clocks "${clocks[@]}"
+  --results "${results}"
 echo "run_pnr.sh: total $(($(date +%s) - start)) s"

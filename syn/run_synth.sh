@@ -80,9 +80,11 @@ fi
 if [ "${top}" = "kl_top" ]; then
   target=(--target 12000)
 fi
+# Go on to the flat run after a failed check, and fail at the end
+status=0
 python3 "${root}/syn/report.py" --top "${top}" "${breakdown[@]}" \
   --netlist "${results}/1_2_yosys.v" \
-  --timing "${reports}/kl_floorplan_timing.rpt"
+  --timing "${reports}/kl_floorplan_timing.rpt" || status=1
 echo "run_synth.sh: logs in ${logs#"${root}"/}"
 
 # Synthesize the whole block flat for the instance total, because a
@@ -111,7 +113,11 @@ if [ "${whole_block}" -eq 1 ]; then
   echo "run_synth.sh: whole block, flat"
   python3 "${root}/syn/report.py" --top "${top}" "${target[@]}" \
     --netlist "${flat_results}/1_2_yosys.v" \
-    --timing "${flat_reports}/kl_floorplan_timing.rpt"
+    --timing "${flat_reports}/kl_floorplan_timing.rpt" || status=1
   end=$(date +%s)
 fi
 echo "run_synth.sh: total $((end - start)) s"
+if [ "${status}" -ne 0 ]; then
+  echo "run_synth.sh: FAILED, a cell count or floorplan slack check did not pass"
+  exit 1
+fi
