@@ -134,6 +134,7 @@ module kl_fv_fifo
   kl_prpg dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .prpg_rst_ni     (rst_ni),
       .test_en_i       (1'b0),
       .cfg_i           (cfg),
       .start_i         (start_i),

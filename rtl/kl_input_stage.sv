@@ -7,6 +7,11 @@ module kl_input_stage
 (
     input logic clk_i,
     input logic rst_ni,
+    // Turns the input checks off at once at a reset, when the SoC may
+    // change any input in mid-cycle
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic check_rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // APB4 request
     input  logic                      psel_i,
@@ -72,10 +77,10 @@ module kl_input_stage
   `KL_ASSERT(
       ControlSettled_A,
       {psel_o, penable_o, cc_ack_o, quiesce_ack_o, part_rst_ack_o} == {psel_i, penable_i, cc_ack_i, quiesce_ack_i, part_rst_ack_i},
-      clk_i, rst_ni)
+      clk_i, rst_ni && check_rst_ni)
   `KL_ASSERT(
       ApbSettled_A,
       psel_i |-> {pwrite_o, paddr_o, pwdata_o, pstrb_o} == {pwrite_i, paddr_i, pwdata_i, pstrb_i},
-      clk_i, rst_ni)
+      clk_i, rst_ni && check_rst_ni)
 
 endmodule

@@ -7,6 +7,7 @@ module kl_prpg
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             prpg_rst_ni,
     input  logic                             test_en_i,
     // Only the seed source and seed count are used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -120,10 +121,11 @@ module kl_prpg
 
   // Hold the PRPG state
   // The reset is kept out of the next-state logic, because in test mode it
-  // comes straight from the pin with a large fan-out. The state then holds
-  // in reset, so scan_in_o is 0 from the first edge in reset.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // comes straight from the pin with a large fan-out. The state takes the
+  // reset that asserts at once and then holds, so scan_in_o is 0 from the
+  // first edge in reset.
+  always_ff @(posedge clk_i or negedge prpg_rst_ni) begin
+    if (!prpg_rst_ni) begin
       prpg_q <= '0;
     end else begin
       prpg_q <= prpg_d;

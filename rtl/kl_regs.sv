@@ -9,6 +9,7 @@ module kl_regs
     // Clocks and resets
     input logic clk_i,
     input logic rst_ni,
+    input logic out_rst_ni,
     input logic tck_i,
     input logic trst_ni,
 
@@ -134,19 +135,20 @@ module kl_regs
   assign tap_access.strb  = '1;
 
   kl_regs_apb u_apb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .psel_i   (psel_i),
-      .penable_i(penable_i),
-      .pwrite_i (pwrite_i),
-      .paddr_i  (paddr_i),
-      .prdata_o (prdata_o),
-      .pready_o (pready_o),
-      .pslverr_o(pslverr_o),
-      .req_o    (apb_req),
-      .done_i   (apb_done),
-      .error_i  (access_error),
-      .rdata_i  (access_rdata)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .out_rst_ni(out_rst_ni),
+      .psel_i    (psel_i),
+      .penable_i (penable_i),
+      .pwrite_i  (pwrite_i),
+      .paddr_i   (paddr_i),
+      .prdata_o  (prdata_o),
+      .pready_o  (pready_o),
+      .pslverr_o (pslverr_o),
+      .req_o     (apb_req),
+      .done_i    (apb_done),
+      .error_i   (access_error),
+      .rdata_i   (access_rdata)
   );
 
   kl_arbiter u_arbiter (

@@ -7,6 +7,7 @@ module kl_regs_apb
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    out_rst_ni,
     input  logic                    psel_i,
     input  logic                    penable_i,
     input  logic                    pwrite_i,
@@ -62,9 +63,10 @@ module kl_regs_apb
     prdata_q <= rdata_i;
   end
 
-  assign pready_o  = pready_q;
-  assign pslverr_o = pslverr_q;
-  assign prdata_o  = read_ok_q ? prdata_q : '0;
+  // Drop the answer at once at a reset, ahead of the logic behind it
+  assign pready_o  = pready_q && out_rst_ni;
+  assign pslverr_o = pslverr_q && out_rst_ni;
+  assign prdata_o  = read_ok_q && out_rst_ni ? prdata_q : '0;
 
   /* verilator lint_off SYNCASYNCNET */
 

@@ -63,7 +63,21 @@ module kl_top
 
   // Synchronized resets
   logic                                 core_rst_n;
+  logic                                 core_arst_n;
   logic                                 tck_rst_n;
+
+  // Outputs sent to 0 at once by a core reset
+  logic                                 scan_en;
+  logic                                 scan_shift_en;
+  logic                                 scan_mode;
+  logic                                 cc_req;
+  logic                                 cc_loc;
+  logic                                 quiesce_req;
+  logic                                 iso_en;
+  logic                                 part_rst_req;
+  logic                                 irq;
+  logic                                 bist_done;
+  logic                                 bist_fail;
 
   // Run control
   kl_cfg_t                              cfg;
@@ -120,11 +134,27 @@ module kl_top
   logic                                 seed_push_drop;
   logic            [FifoLevelWidth-1:0] fifo_level;
 
-  kl_rst_sync u_core_rst_sync (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
+  // Take the core reset on clock edges
+  // The table macros sample enable, write enable and address at a rising
+  // edge. Flops cleared in mid-cycle would change those pins at different
+  // times before the edge and could misdirect a write, so the core logic is
+  // reset from a synchronizer that asserts on an edge as well. The outputs
+  // that a core reset sends to 0 and the PRPG state use the reset that
+  // asserts at once.
+  kl_rst_sync #(
+      .SyncAssert(1'b1)
+  ) u_core_rst_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
-      .rst_no(core_rst_n)
+      .rst_no   (core_rst_n)
+  );
+
+  kl_rst_sync u_core_arst_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .rst_no   (core_arst_n)
   );
 
   kl_rst_sync u_tck_rst_sync (
@@ -137,6 +167,7 @@ module kl_top
   kl_input_stage u_input_stage (
       .clk_i         (clk_i),
       .rst_ni        (core_rst_n),
+      .check_rst_ni  (core_arst_n),
       .psel_i        (psel_i),
       .penable_i     (penable_i),
       .pwrite_i      (pwrite_i),
@@ -162,6 +193,7 @@ module kl_top
   kl_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (core_rst_n),
+      .out_rst_ni       (core_arst_n),
       .tck_i            (tck_i),
       .trst_ni          (tck_rst_n),
       .test_en_i        (test_en_i),
@@ -206,9 +238,9 @@ module kl_top
       .seed_push_ack_i  (seed_push_ack),
       .seed_push_drop_i (seed_push_drop),
       .fifo_level_i     (fifo_level),
-      .irq_o            (irq_o),
-      .bist_done_o      (bist_done_o),
-      .bist_fail_o      (bist_fail_o)
+      .irq_o            (irq),
+      .bist_done_o      (bist_done),
+      .bist_fail_o      (bist_fail)
   );
 
   kl_part u_part (
@@ -219,11 +251,11 @@ module kl_top
       .abort_i          (run_abort),
       .seq_done_i       (seq_done),
       .seq_idle_i       (seq_idle),
-      .quiesce_req_o    (quiesce_req_o),
+      .quiesce_req_o    (quiesce_req),
       .quiesce_ack_i    (quiesce_ack),
-      .iso_en_o         (iso_en_o),
-      .scan_mode_o      (scan_mode_o),
-      .part_rst_req_o   (part_rst_req_o),
+      .iso_en_o         (iso_en),
+      .scan_mode_o      (scan_mode),
+      .part_rst_req_o   (part_rst_req),
       .part_rst_ack_i   (part_rst_ack),
       .part_reset_i     (part_reset_i),
       .scan_ready_o     (scan_ready),
@@ -243,10 +275,10 @@ module kl_top
       .start_i        (run_start),
       .go_i           (scan_ready),
       .abort_i        (run_abort),
-      .scan_en_o      (scan_en_o),
-      .scan_shift_en_o(scan_shift_en_o),
-      .cc_req_o       (cc_req_o),
-      .cc_loc_o       (cc_loc_o),
+      .scan_en_o      (scan_en),
+      .scan_shift_en_o(scan_shift_en),
+      .cc_req_o       (cc_req),
+      .cc_loc_o       (cc_loc),
       .cc_ack_i       (cc_ack),
       .shift_o        (shift),
       .tag_o          (seq_tag),
@@ -264,6 +296,7 @@ module kl_top
   kl_prpg u_prpg (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
+      .prpg_rst_ni     (core_arst_n),
       .test_en_i       (test_en_i),
       .cfg_i           (cfg),
       .start_i         (run_start),
@@ -325,6 +358,19 @@ module kl_top
       .tbl_req_i(golden_tbl_req),
       .tbl_rsp_o(golden_tbl_rsp)
   );
+
+  // Send the outputs to 0 at once at a core reset
+  assign scan_en_o       = scan_en && core_arst_n;
+  assign scan_shift_en_o = scan_shift_en && core_arst_n;
+  assign scan_mode_o     = scan_mode && core_arst_n;
+  assign cc_req_o        = cc_req && core_arst_n;
+  assign cc_loc_o        = cc_loc && core_arst_n;
+  assign quiesce_req_o   = quiesce_req && core_arst_n;
+  assign iso_en_o        = iso_en && core_arst_n;
+  assign part_rst_req_o  = part_rst_req && core_arst_n;
+  assign irq_o           = irq && core_arst_n;
+  assign bist_done_o     = bist_done && core_arst_n;
+  assign bist_fail_o     = bist_fail && core_arst_n;
 
   // Chain outputs must settle before the falling edge of a shift cycle
   `KL_ASSERT(ChainsSettled_A, scan_shift_en_o |-> scan_out == scan_out_i, clk_i, core_rst_n)

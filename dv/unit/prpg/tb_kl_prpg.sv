@@ -39,6 +39,7 @@ module tb_kl_prpg;
   kl_prpg dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .prpg_rst_ni     (rst_n),
       .test_en_i       (1'b0),
       .cfg_i           (cfg),
       .start_i         (start),

@@ -118,6 +118,7 @@ module tb_kl_regs;
   kl_regs dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .out_rst_ni       (rst_n),
       .tck_i            (tck),
       .trst_ni          (trst_n),
       .test_en_i        (1'b0),
