@@ -401,9 +401,11 @@ then minor (0x0102 is version 1.2).
      - yes
 
 Every other address is unmapped. An access to it ends with PSLVERR, and a read
-returns 0. Byte strobes apply to RW registers and to table writes. A write
-with ``pstrb_i`` = 0 to an RW register or a table has no effect and no
-error; to an RO, unmapped or locked address it still ends with PSLVERR.
+returns 0. Byte strobes apply to every write, and a write changes only the
+strobed bytes of a register or table word. A bit of CTRL or IRQ_STATUS acts
+only when byte 0 is strobed. A write with ``pstrb_i`` = 0 therefore has no
+effect, and it ends with PSLVERR only at an RO or unmapped address, or at a
+locked register or a table while BUSY is 1.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -426,7 +428,8 @@ Register fields
    * - STATUS
      - 0
      - BUSY
-     - A run is in progress, from START until the partition is released
+     - A run is in progress, from START until the edge after the partition
+       is released
    * - STATUS
      - 1
      - DONE
@@ -483,7 +486,8 @@ Register fields
    * - STATUS
      - 17:16
      - PHASE
-     - 0 idle, 1 entry, 2 scan, 3 exit
+     - 0 idle, 1 entry, 2 scan, 3 exit. PHASE is 0 from the edge at which
+       the partition is released
    * - IRQ_ENABLE, IRQ_STATUS
      - 0
      - DONE
@@ -778,10 +782,11 @@ Phase shifter
 ~~~~~~~~~~~~~
 
 Chain *c* receives ``S[a] ^ S[b] ^ S[d]``, where a, b and d are
-``phase_tap(c, 0)`` to ``phase_tap(c, 2)`` of the generated package
-``kl_tables_pkg``. The generator
-checks that any two chains are more than 2^20 x 516 steps apart on the PRPG
-sequence.
+``phase_tap(c, 0)`` to ``phase_tap(c, 2)`` of the package ``kl_tables_pkg``.
+The phase shifter and compactor tap tables are the constant tables of that
+package, which ships with the RTL and is part of this specification. Its
+generator checks that any two chains are more than 2^20 x 516 steps apart on
+the PRPG sequence.
 
 ``scan_in_o`` is loaded on every core edge with the phase-shifted next state
 of the PRPG, so at all times ``scan_in_o[c]`` equals the phase shifter output
@@ -854,7 +859,8 @@ Compactor
 
 The compactor turns the 400 masked bits of one unload edge into a 64-bit
 vector v. Bit o of v is the XOR of the masked bits of every chain c for
-which one of ``compactor_tap(c, 0)`` to ``compactor_tap(c, 2)`` equals o. Each chain drives three outputs, and no two
+which one of ``compactor_tap(c, 0)`` to ``compactor_tap(c, 2)`` of
+``kl_tables_pkg`` equals o. Each chain drives three outputs, and no two
 chains drive the same three, so an error on one chain, on two chains, or on
 any odd number of chains in one shift changes v.
 
@@ -863,18 +869,20 @@ GLFSR
 
 v is read as four symbols of GF(2^16): bits 16 j + 15 to 16 j form symbol u_j,
 and bit 16 j + k is the coefficient of z^k. The field is GF(2)[z] / p(z) with
-p(z) = ``FieldPoly``. The GLFSR state is R(x) = r_3 x^3 + r_2 x^2 + r_1 x + r_0
-with r_j in GF(2^16), held as the 64-bit signature with r_j in bits
-16 j + 15 to 16 j. For every unload edge of an interval, in order, it takes::
+p(z) = z^16 + z^5 + z^3 + z^2 + 1 (``FieldPoly`` = 0x1002D). The GLFSR state
+is R(x) = r_3 x^3 + r_2 x^2 + r_1 x + r_0 with r_j in GF(2^16), held as the
+64-bit signature with r_j in bits 16 j + 15 to 16 j. For every unload edge of
+an interval, in order, it takes::
 
     R' = (x^4 R + u_0 x^3 + u_1 x^2 + u_2 x + u_3) mod Phi(x)
 
-with Phi(x) = x^4 + g_3 x^3 + g_2 x^2 + g_1 x + g_0 and g_i = ``PhiG<i>``,
-which is primitive over GF(2^16). Each interval starts from R = 0. The
-interval signature is R after the last unload edge of the interval, which is
-the remainder of the symbol stream u_0, u_1, u_2, u_3 of the first edge,
-then those of the next edge, and so on, read as a polynomial whose earliest
-symbol is the highest power, modulo Phi.
+with Phi(x) = x^4 + g_3 x^3 + g_2 x^2 + g_1 x + g_0 = x^4 + z x^2 + z^3 x + z^2,
+which is primitive over GF(2^16). In ``kl_tables_pkg``, ``PhiG<i>`` holds g_i,
+so ``PhiG3`` to ``PhiG0`` are 0x0000, 0x0002, 0x0008 and 0x0004. Each
+interval starts from R = 0. The interval signature is R after the last unload
+edge of the interval, which is the remainder of the symbol stream u_0, u_1,
+u_2, u_3 of the first edge, then those of the next edge, and so on, read as a
+polynomial whose earliest symbol is the highest power, modulo Phi.
 
 Intervals
 ~~~~~~~~~
@@ -936,9 +944,10 @@ After the last compare or dump write, or after an abort once ``scan_mode_o``
 has risen and the scan run has stopped, ``scan_mode_o`` falls, then
 ``part_rst_req_o`` rises on the next edge. When ``part_rst_ack_i`` is seen
 high, ``part_rst_req_o``, ``iso_en_o`` and ``quiesce_req_o`` fall together.
-If the acknowledge does not come within RESET_TIMEOUT cycles the same three
-outputs fall, and STATUS.RESET_TIMEOUT and IRQ_STATUS.ERROR are set. The run
-ends on the next edge, at which BUSY falls and STATUS.DONE and
+If the acknowledge is not seen in the RESET_TIMEOUT cycles that follow the
+rise of ``part_rst_req_o``, the same three outputs fall RESET_TIMEOUT cycles
+after that rise, and STATUS.RESET_TIMEOUT and IRQ_STATUS.ERROR are set. The
+run ends on the next edge, at which BUSY falls and STATUS.DONE and
 IRQ_STATUS.DONE are set. Every way a run can end (also a quiesce timeout or
 an abort during entry) ends it on the edge after the partition outputs are
 released, in the same way. In that case you must reset the partition before
@@ -947,8 +956,11 @@ raised only while ``part_rst_ack_i`` is low.
 
 If ``part_rst_ack_i`` is still high from an earlier reset when
 ``scan_mode_o`` falls, the request waits for it to fall. That wait counts
-toward the same RESET_TIMEOUT, so BUSY falls at most RESET_TIMEOUT + 1
-cycles after ``scan_mode_o`` falls, whether or not the acknowledge was stale.
+toward the same RESET_TIMEOUT, which then runs from the fall of
+``scan_mode_o``. If the stale acknowledge never falls, the three outputs fall
+RESET_TIMEOUT cycles after ``scan_mode_o`` without a request. Whether or not
+the acknowledge was stale, the three outputs fall at most RESET_TIMEOUT + 1
+cycles and BUSY at most RESET_TIMEOUT + 2 cycles after ``scan_mode_o`` falls.
 
 Abort
 ~~~~~
@@ -963,16 +975,20 @@ STATUS records every source.
 An abort is accepted on the edge at which the APB write of CTRL.ABORT
 executes (one edge before it completes),
 on the edge at which the core domain executes the TAP write of CTRL.ABORT, on
-the edge at which a capture acknowledge wait times out, and three
-``clk_i`` edges after ``part_reset_i`` rises, because that asynchronous input
-passes two synchronizer flops and an edge detector. A capture request raised
-before the abort is accepted is a request in flight.
+the edge at which a capture acknowledge wait times out, and on the fourth
+rising edge of ``clk_i`` after ``part_reset_i`` rises. That asynchronous input
+passes two synchronizer flops and a registered edge detector, and its rise
+counts only if ``quiesce_req_o`` is high and ``part_rst_req_o`` is low in the
+cycle that ends with the third edge after its rise. A capture request raised
+on or before the edge at which the abort is accepted is a request in flight.
+No request is raised after that edge.
 
 After an abort:
 
 * no shift edge occurs later than 2 cycles after the abort is accepted;
 * a capture request in flight is finished, or ended by its timeout, and
-  ``scan_en_o`` stays low when its acknowledge arrives;
+  ``scan_en_o`` stays low at an acknowledge seen after the edge at which the
+  abort is accepted;
 * during entry, before ``scan_mode_o`` has risen, ``quiesce_req_o`` is held
   until ``quiesce_ack_i`` arrives or times out, and the partition is then
   released without a reset request;
@@ -1173,6 +1189,9 @@ Where requests meet
      - Prefetch first, the write one cycle later
    * - Capture acknowledge timeout and an abort
      - One abort, both sources set
+   * - Capture acknowledge seen on the edge at which an abort is accepted
+     - ``scan_en_o`` rises as in step 4 of `Capture window`_ and falls on the
+       next edge. No shift follows
    * - IRQ_STATUS clear and a new event in the same cycle
      - The event wins and the bit stays set. The two meet when the clear
        executes on the edge that sets the bit, which is the edge at which

@@ -59,7 +59,8 @@ through two IEEE 1149.1 test data registers.
 - Shift at full, half or quarter core rate with 1 to 3 slots of scan-enable
   settle; stuck-at capture or a launch-on-capture pulse pair through a
   four-phase request and acknowledge with the clock controller, with a
-  timeout. A pattern costs at most L + 4 slots.
+  timeout. A pattern costs at most L + 4 slots with one slot of settle, and
+  two slots more for each further slot of settle.
 - 64-bit PRPG on x^64 + x^4 + x^3 + x + 1, a three-tap phase shifter with every
   pair of chains more than 2^20 x 516 steps apart, and a shadow seed register
   that reseeds without a stall cycle on a RESEED_START, RESEED_PERIOD,
