@@ -52,7 +52,8 @@ rising edge. ``part_reset_i`` is asynchronous and passes a synchronizer.
    * - ``rst_ni``
      - in
      - 1
-     - Core reset, asynchronous, active low
+     - Core reset, active low, taken on edges of ``clk_i`` (see Clocks and
+       resets below)
    * - ``tck_i``
      - in
      - 1
@@ -193,20 +194,29 @@ Clocks and resets
 -----------------
 
 ``clk_i`` carries everything except the TDRs and the TCK half of the command
-crossing. Each reset is asserted asynchronously and released through a
-two-flop synchronizer in its own domain.
+crossing. The TCK reset is asserted asynchronously and released through a
+two-flop synchronizer in the TCK domain.
 
-A core reset alone returns every core-domain register to its reset value,
+The core reset passes a two-flop synchronizer in both directions. The core
+logic enters reset at the second rising edge of ``clk_i`` after ``rst_ni``
+falls and leaves it at the second rising edge after ``rst_ni`` rises, so
+every core flop changes only at a rising edge of ``clk_i``, also when the
+reset comes. The table macros therefore never see their enable, write enable
+or address change between two edges. ``rst_ni`` must stay low across at least
+two rising edges of ``clk_i``, and ``clk_i`` must run while it is low.
+
+A core reset alone returns every core-domain register to its reset value and
+empties the TAP seed FIFO. A second synchronizer, which asserts at once,
 drives ``scan_en_o``, ``scan_shift_en_o``, ``scan_mode_o``, ``cc_req_o``,
 ``cc_loc_o``, ``quiesce_req_o``, ``iso_en_o``, ``part_rst_req_o``, ``irq_o``,
-``bist_done_o`` and ``bist_fail_o`` to 0, and empties the TAP seed FIFO.
-``scan_in_o`` is 0 from the first rising edge of ``clk_i`` after the reset is
-asserted, because it follows the PRPG state, which the reset clears. ``pready_o`` stays low from the assertion of ``rst_ni`` until the
-second rising edge of ``clk_i`` after its release, so an APB access that
-starts in that time waits. The tables are not cleared by any reset. The SoC
-must reset the partition whenever it resets this block. The TCK half of the
-crossing sees the core reset as a synchronized clear and reports a command in
-flight as dropped.
+``bist_done_o``, ``bist_fail_o``, ``pready_o`` and ``pslverr_o`` to 0 from
+the fall of ``rst_ni`` and clears the PRPG state, so ``scan_in_o`` is 0 from
+the first rising edge of ``clk_i`` after ``rst_ni`` falls. ``pready_o`` stays
+low until the second rising edge of ``clk_i`` after the release, so an APB
+access that starts in that time waits. The tables are not cleared by any
+reset. The SoC must reset the partition whenever it resets this block. The
+TCK half of the crossing sees the core reset as a synchronized clear and
+reports a command in flight as dropped (see `Drops`_).
 
 A TCK reset alone returns the TDR control state and the TCK half of the
 crossing to their reset values. The TDR shift registers are not reset,
@@ -420,7 +430,7 @@ Register fields
    * - CTRL
      - 0
      - START
-     - Start a run (see `Starting and ending a run`_)
+     - Start a run (see `Run start and end`_)
    * - CTRL
      - 1
      - ABORT
@@ -658,6 +668,12 @@ owning unit has finished it, at most 8. A write into a wider macro word is a
 read, merge and write inside the owning unit. The contents are undefined after power-up and kept through every
 reset.
 
+A table write that meets a core reset is made whole when its macro write
+comes at or before the edge at which the core logic enters reset, and is not
+made otherwise. Its word then holds its old or its new value, and no other
+word changes. This holds for APB and TAP writes to the windows, TAP seeds
+written into the FIFO and dump writes.
+
 .. list-table::
    :header-rows: 1
 
@@ -717,7 +733,7 @@ the last shift edge.
    ``cc_req_o`` falls and ``scan_en_o`` rises.
 5. ``scan_en_o`` stays high for at least S K cycles before the first shift
    slot of pattern *p + 1* begins. The window is longer only when the next
-   seed has not arrived in deterministic mode (see `Seeds`_).
+   seed has not arrived in deterministic mode (see `seed loading`_).
 
 With S = 1 and a clock controller that raises ``cc_ack_i`` in the cycle after
 it first sees ``cc_req_o`` (after the second pulse for a pair), the distance
@@ -776,7 +792,7 @@ primitive polynomial x^64 + x^4 + x^3 + x + 1. Bit i of the state at step k is
 therefore element k + i of one maximal-length sequence.
 
 The PRPG steps on every shift edge of a run, final unload included, and on no
-other edge. On the edge that loads a seed (see `Seeds`_), S becomes the seed.
+other edge. On the edge that loads a seed (see `seed loading`_), S becomes the seed.
 
 Phase shifter
 ~~~~~~~~~~~~~
@@ -805,6 +821,8 @@ the scan output. If pattern *p* begins with
 PRPG state T (the seed itself after a reseed), edge j shifts in the phase
 shifter output of T stepped j times. Without a reseed, pattern p + 1 begins
 with T stepped L times.
+
+.. _seed loading:
 
 Seeds
 ~~~~~
@@ -1028,7 +1046,8 @@ Error outcomes
    * - Seed FIFO empty when a seed is due
      - Wait in the capture window until it arrives or the run is aborted
    * - TAP command or seed during a core reset
-     - Dropped, RESULT 3 or DROPPED and OVERRUN in the next capture
+     - Dropped, RESULT 3 or DROPPED, with OVERRUN in the next capture from
+       the third TCK edge of the reset on (see `Drops`_)
 
 Every run that ends, for whatever reason, sets STATUS.DONE and
 IRQ_STATUS.DONE. STATUS.PASS is set only when the run completed with no
@@ -1114,9 +1133,14 @@ is known in the TCK domain, whatever the phase between TCK and ``clk_i``. A
 seed dropped for a full FIFO is known only when its acknowledge returns, so a
 capture that shows PENDING = 1 for the dropped seed's own transfer may still
 show OVERRUN = 0, and the next capture with PENDING = 0 shows 1. If an access
-capture falls in between and shows the flag, that capture clears it. A
-command or seed already in flight when a core reset is asserted is reported
-by RESULT 3 or DROPPED only.
+capture falls in between and shows the flag, that capture clears it.
+
+The core reset reaches the TCK side through a synchronizer. A command or
+seed in flight when the core logic enters reset, or updated at one of the
+first two rising edges of ``tck_i`` after that edge, is taken as in flight
+and reported by RESULT 3 or DROPPED only. From the third rising edge of
+``tck_i`` on, a command or seed is dropped at its Update-DR with OVERRUN as
+well.
 
 STATUS.SEED_OVERRUN records a seed dropped for a full FIFO and a command or
 seed updated while one was in flight. A drop of the second kind reaches it

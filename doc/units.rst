@@ -1,16 +1,21 @@
 Konya-LBIST unit interfaces
 ===========================
 
-The block is seven units joined in ``kl_top``, which holds only the two reset
-synchronizers, the falling-edge input stage ``kl_input_stage`` and wiring.
+The block is seven units joined in ``kl_top``, which holds only the three reset
+synchronizers, the falling-edge input stage ``kl_input_stage``, the gates that
+send the core outputs to 0 at a core reset, and wiring.
 The units see the synchronous core inputs through that stage, one half cycle
 after the ports, and otherwise exactly as at the ports. Types come from ``kl_pkg`` and constant tables from
 ``kl_tables_pkg``. This page gives the signals between the units and the
 timing that each side may rely on. The behaviour at the block's ports is in
 the interface specification.
 
-All units run on ``clk_i`` with the synchronized core reset, except the TCK
-half of ``kl_regs``. Pulses are high for exactly one cycle. The test enable
+All units run on ``clk_i`` with the core reset that asserts and releases on
+edges of ``clk_i``, except the TCK half of ``kl_regs``. The core reset that
+asserts at once goes to three places only: the PRPG state of ``kl_prpg``
+(``prpg_rst_ni``), the APB answer of ``kl_regs`` (``out_rst_ni``) and the
+input checks of ``kl_input_stage`` (``check_rst_ni``). ``kl_top`` gates the
+other outputs that a core reset sends to 0 with it. Pulses are high for exactly one cycle. The test enable
 ``test_en_i`` goes from the block port straight to every unit that holds a
 clock gate (all but ``kl_part``), and inside it to the gates.
 
