@@ -499,6 +499,14 @@ requests that meet, resets of one domain and the longest seed streams.
      - A core reset while an APB table read waits for its data and a TCK reset
        while an access command crosses to the core. Both ports must work
        afterwards.
+   * - ``table_write_reset``
+     - A core reset asserted 0.3 to 2 ns before the edge that ends a table
+       write: an APB write into each of the three windows, a TAP seed written
+       into the FIFO while idle and during a deterministic run, and a dump
+       write of the golden table. ``ce_in``, ``we_in`` and ``addr_in`` of the
+       macro must hold still between the two edges of the write cycle. After
+       the reset the written word must hold its old or its new value, and
+       every other word of the three macros must keep its own.
 
 Unit benches
 ------------

@@ -8,6 +8,7 @@ dv/tb/kl_sample_logic.sv
 dv/tb/kl_sample_circuit.sv
 dv/tb/kl_ring_chains.sv
 dv/tb/kl_cover.sv
+dv/tb/kl_macro_watch.sv
 dv/bfm/kl_apb_bfm.sv
 dv/bfm/kl_cc_bfm.sv
 dv/bfm/kl_part_bfm.sv

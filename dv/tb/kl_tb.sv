@@ -214,6 +214,41 @@ module kl_tb;
       .scan_mode_i    (scan_mode)
   );
 
+  // Watch the write pins of the three table macros
+  // The watches and the test that reads them look inside the RTL, so a
+  // gate-level build leaves them out.
+`ifndef KL_GATE_LEVEL
+  kl_macro_watch #(
+      .Name     ("seed"),
+      .AddrWidth(7)
+  ) u_seed_watch (
+      .clk_i (clk),
+      .ce_i  (u_dut.u_prpg.u_seed_ram.gen_128x64.u_macro.ce_in),
+      .we_i  (u_dut.u_prpg.u_seed_ram.gen_128x64.u_macro.we_in),
+      .addr_i(u_dut.u_prpg.u_seed_ram.gen_128x64.u_macro.addr_in)
+  );
+
+  kl_macro_watch #(
+      .Name     ("mask"),
+      .AddrWidth(6)
+  ) u_mask_watch (
+      .clk_i (clk),
+      .ce_i  (u_dut.u_xmask.u_mask_ram.gen_64x256.u_macro.ce_in),
+      .we_i  (u_dut.u_xmask.u_mask_ram.gen_64x256.u_macro.we_in),
+      .addr_i(u_dut.u_xmask.u_mask_ram.gen_64x256.u_macro.addr_in)
+  );
+
+  kl_macro_watch #(
+      .Name     ("golden"),
+      .AddrWidth(7)
+  ) u_golden_watch (
+      .clk_i (clk),
+      .ce_i  (u_dut.u_diag.u_golden_ram.gen_128x64.u_macro.ce_in),
+      .we_i  (u_dut.u_diag.u_golden_ram.gen_128x64.u_macro.we_in),
+      .addr_i(u_dut.u_diag.u_golden_ram.gen_128x64.u_macro.addr_in)
+  );
+`endif
+
   // Test state
   string test_name = "smoke";
   int unsigned test_seed = 1;
@@ -265,6 +300,9 @@ module kl_tb;
   `include "kl_test_response.svh"
   `include "kl_test_corner.svh"
   `include "kl_test_cover.svh"
+`ifndef KL_GATE_LEVEL
+  `include "kl_test_table_reset.svh"
+`endif
 
   // Collect every error source and end the test
   task automatic finish_test();
@@ -351,6 +389,9 @@ module kl_tb;
       "seed_overrun_start": test_seed_overrun_start();
       "abort_phases": test_abort_phases();
       "reset_traffic": test_reset_traffic();
+`ifndef KL_GATE_LEVEL
+      "table_write_reset": test_table_write_reset();
+`endif
       default: check(1'b0, {"unknown test ", test_name});
     endcase
 
