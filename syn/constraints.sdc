@@ -52,11 +52,54 @@ if {$has_tck} {
   create_clock -name tck -period $tck_period [get_ports tck_i]
 }
 
+# Clock crossing
+# core_clk and tck are unrelated. kl_regs crosses between them with
+# four-phase handshakes whose request and acknowledge levels enter kl_sync
+# synchronizers. The sending side holds the bundled data stable from the
+# edge that raises its level until the answer has come back:
+#   tck to core_clk: the command and seed of kl_tdr (cmd_q, seed_q) and the
+#     drop flag sent with the status copy acknowledge (mirror_drop_q)
+#   core_clk to tck: the answers of kl_cmd_cdc (cmd_*_q, seed_*_q) and the
+#     status copy (mirror_q)
+# Every path between the clocks is bounded to one core period (2353 ps) from
+# the launching clock pin to the capturing pin, without clock latency. The
+# core uses these data 2 core cycles after the TCK edge at the earliest (the
+# drop flag, behind the two synchronizer flops), the seed 2.5 cycles after it
+# (the falling-edge write-data register of the seed macro, behind the channel
+# state register as well) and a command 3 cycles after it (the register
+# file). The bound therefore leaves at least one core cycle for the level to
+# cross and for both clock trees. The TCK side takes an answer or status copy
+# 2 TCK cycles (40 ns) after the core edge at the earliest, so the same bound
+# holds there with a wide margin.
+# Two exceptions remain:
+#   The levels into the first flop (meta_q) of the synchronizers in
+#     kl_cmd_cdc and kl_tdr are false paths, because the synchronizer absorbs
+#     any arrival time.
+#   Hold is not checked between the clocks, because the sending side changes
+#     its data only after the answer has come back through a synchronizer.
+# A synchronizer pattern that matches nothing stops the SDC with an error,
+# because those levels would otherwise be timed against the bound.
+proc crossing_sync_pins {pattern} {
+  set pins [get_pins -quiet -hierarchical $pattern]
+  if {![llength $pins]} {
+    error "constraints.sdc: no synchronizer flop matches $pattern"
+  }
+  return $pins
+}
+
 if {$has_tck && $has_core} {
-  # The two clocks are unrelated. Every crossing goes through a kl_sync
-  # synchronizer or carries bundled data that the four-phase handshake holds
-  # stable until the other side has taken it, so no path between them is timed.
-  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks tck]
+  set crossing_max_delay $core_period
+  set core_sync_pins [crossing_sync_pins {*u_cmd_cdc?u_sync?meta_q*/D}]
+  set tck_sync_pins [crossing_sync_pins {*u_tdr?u_sync?meta_q*/D}]
+
+  set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks core_clk] \
+    $crossing_max_delay
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks tck] \
+    $crossing_max_delay
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks tck]
+  set_false_path -from [get_clocks tck] -to $core_sync_pins
+  set_false_path -from [get_clocks core_clk] -to $tck_sync_pins
 }
 
 # Core ports

@@ -9,6 +9,11 @@ import sys
 CORNERS = ("WC", "BC")
 CLOCKS = ("core_clk", "tck")
 MODES = ("functional", "scan")
+CROSSINGS = (("tck", "core_clk"), ("core_clk", "tck"))
+# Core reset check of the seed, golden and mask macros of the LBIST block
+RESET_TOP = "kl_top"
+RESET_MACROS = 3
+RESET_CHECKS = (("setup", "WC"), ("hold", "BC"))
 
 
 def log(msg):
@@ -17,7 +22,7 @@ def log(msg):
 
 def read_timing(path):
     """Parse the summary lines written by syn/pnr_timing.tcl."""
-    figures = {"slack": {}, "gate": {}, "clocks": []}
+    figures = {"slack": {}, "gate": {}, "clocks": [], "crossing": {}, "reset": {}}
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, start=1):
             words = line.split()
@@ -29,13 +34,20 @@ def read_timing(path):
             if words[0] == "slack" and len(words) == 6:
                 value = None if words[5] == "none" else float(words[5])
                 figures["slack"][(words[1], words[2], words[3], words[4])] = value
+            elif words[0] == "crossing_slack" and len(words) == 6:
+                value = None if words[5] == "none" else float(words[5])
+                figures["crossing"][(words[1], words[2], words[3], words[4])] = value
+            elif words[0] == "reset_macro_slack" and len(words) == 4:
+                value = None if words[3] == "none" else float(words[3])
+                figures["reset"][(words[1], words[2])] = value
             elif words[0] == "gate_enable_slack" and len(words) == 5:
                 figures["gate"][(words[1], words[2], words[3])] = float(words[4])
             elif words[0] == "clock_port" and len(words) == 2 and words[1] in CLOCKS:
                 figures["clocks"].append(words[1])
             elif words[0] in ("parasitics",) and len(words) == 2:
                 figures[words[0]] = words[1]
-            elif words[0] in ("clock_gates", "instances", "unrouted_nets") and len(words) == 2:
+            elif words[0] in ("clock_gates", "instances", "unrouted_nets", "reset_sync_flops",
+                              "reset_macros", "reset_macro_pins") and len(words) == 2:
                 figures[words[0]] = int(words[1])
             elif words[0] in ("design_area", "utilization") and len(words) == 2:
                 figures[words[0]] = float(words[1])
@@ -59,6 +71,7 @@ def main():
     parser.add_argument("--reports", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--results", required=True)
+    parser.add_argument("--top", required=True, help="top module")
     args = parser.parse_args()
 
     # Check that every input exists
@@ -77,7 +90,7 @@ def main():
         log(str(error))
         return 1
     required = ["parasitics", "instances", "design_area", "utilization", "unrouted_nets",
-                "clock_gates"]
+                "clock_gates", "reset_sync_flops", "reset_macros", "reset_macro_pins"]
     absent = [name for name in required if name not in figures]
     for mode in MODES:
         for corner in CORNERS:
@@ -85,6 +98,12 @@ def main():
                 for kind in ("setup", "hold"):
                     if (mode, kind, corner, clock) not in figures["slack"]:
                         absent.append(f"{mode} {kind} slack {corner} {clock}")
+            for launch, capture in CROSSINGS:
+                if (mode, corner, launch, capture) not in figures["crossing"]:
+                    absent.append(f"{mode} crossing slack {corner} {launch} to {capture}")
+    for kind, corner in RESET_CHECKS:
+        if (kind, corner) not in figures["reset"]:
+            absent.append(f"reset macro {kind} slack {corner}")
     if not figures["clocks"]:
         absent.append("clock ports")
     if absent:
@@ -109,6 +128,41 @@ def main():
                     print(f"{mode:<11} {kind:<8} {corner:<7} {clock:<9} {shown:>17}")
                     if value is not None and value < 0:
                         failed.append(f"{mode} {kind} {corner} {clock}")
+
+    # Print the bounded clock crossing, which must be timed where both clocks exist
+    crossing = all(clock in figures["clocks"] for clock in CLOCKS)
+    print(f"{'Mode':<11} {'Corner':<7} {'Crossing':<20} {'Worst slack (ps)':>17}")
+    for mode in MODES:
+        for corner in CORNERS:
+            for launch, capture in CROSSINGS:
+                value = figures["crossing"][(mode, corner, launch, capture)]
+                shown = "no path" if value is None else f"{value:.1f}"
+                print(f"{mode:<11} {corner:<7} {launch + ' to ' + capture:<20} {shown:>17}")
+                if value is None and crossing:
+                    failed.append(f"no {mode} {launch} to {capture} crossing path at {corner}")
+                elif value is not None and value < 0:
+                    failed.append(f"{mode} {launch} to {capture} crossing {corner}")
+
+    # Print the core reset into the table macros
+    if args.top == RESET_TOP:
+        print(f"Core reset into the table macros: {figures['reset_sync_flops']} synchronizer "
+              f"flops, {figures['reset_macros']} macros, {figures['reset_macro_pins']} pins")
+        if not figures["reset_sync_flops"]:
+            failed.append("no core reset synchronizer flop found")
+        if figures["reset_macros"] != RESET_MACROS:
+            failed.append(f"{figures['reset_macros']} table macros found, not {RESET_MACROS}")
+        for kind, corner in RESET_CHECKS:
+            value = figures["reset"][(kind, corner)]
+            if value is None:
+                print(f"Core reset into the macros, {kind} slack at {corner}: no path")
+                failed.append(f"no core reset {kind} path into the macros at {corner}")
+                continue
+            print(f"Core reset into the macros, {kind} slack at {corner}: {value:.1f} ps")
+            if value < 0:
+                failed.append(f"core reset into the macros {kind} {corner}")
+    else:
+        print(f"Core reset into the table macros: not applicable to {args.top}")
+
     print(f"Clock gates: {figures['clock_gates']}")
     for (mode, kind, corner), value in sorted(figures["gate"].items()):
         check = "setup" if kind == "max" else "hold"

@@ -6,6 +6,8 @@ import re
 import sys
 
 MACRO_PREFIX = "fakeram"
+CROSSINGS = (("tck", "core_clk"), ("core_clk", "tck"))
+CROSSING_TOPS = {"kl_top"}
 KEYWORDS = {
     "module", "endmodule", "input", "output", "inout", "wire", "reg",
     "assign", "parameter", "localparam", "supply0", "supply1",
@@ -65,13 +67,19 @@ def count(module, modules, memo):
 
 
 def read_slack(path):
+    """Return the summary slack by (kind, corner) and the crossing slack by
+    (corner, launch clock, capture clock), None where no path was found."""
     slack = {}
+    crossing = {}
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             words = line.split()
             if len(words) == 3 and words[0].startswith(("worst_", "setup_tns")):
                 slack[(words[0], words[1])] = float(words[2])
-    return slack
+            elif len(words) == 5 and words[0] == "crossing_slack":
+                value = None if words[4] == "none" else float(words[4])
+                crossing[(words[1], words[2], words[3])] = value
+    return slack, crossing
 
 
 def main():
@@ -123,7 +131,7 @@ def main():
 
     # Report the slack
     log(f"reading {args.timing}")
-    slack = read_slack(args.timing)
+    slack, crossing = read_slack(args.timing)
     key = ("worst_setup_slack", "WC")
     if key not in slack:
         log("no worst setup slack for the WC corner in the timing summary")
@@ -141,6 +149,25 @@ def main():
             elif value < 0:
                 failed.append(f"negative {kind} slack at {corner} ({value:.1f} ps)")
     print(f"Worst setup slack at the slow corner (WC): {slack[key]:.1f} ps")
+
+    # Report the bounded clock crossing
+    # Only the LBIST block has both clocks, and there the paths must be timed.
+    for corner in ("WC", "BC"):
+        for launch, capture in CROSSINGS:
+            key = (corner, launch, capture)
+            if key not in crossing:
+                failed.append(f"no crossing line for {launch} to {capture} at {corner}")
+                continue
+            value = crossing[key]
+            if value is None:
+                print(f"Crossing {launch} to {capture} at {corner}: no path")
+                if args.top in CROSSING_TOPS:
+                    failed.append(f"no bounded {launch} to {capture} path at {corner}")
+                continue
+            print(f"Crossing {launch} to {capture} at {corner}: worst slack {value:.1f} ps")
+            if value < 0:
+                failed.append(f"negative {launch} to {capture} crossing slack at {corner} "
+                              f"({value:.1f} ps)")
 
     if failed:
         log("FAILED: " + ", ".join(failed))

@@ -55,5 +55,5 @@ fi
 # Report
 # The timing report names the clocks whose ports the block has.
 python3 "${root}/syn/pnr_report.py" --reports "${reports}" --logs "${logs}" \
-  --results "${results}"
+  --results "${results}" --top "${top}"
 echo "run_pnr.sh: total $(($(date +%s) - start)) s"
