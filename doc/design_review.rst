@@ -4,9 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below was shown with a failing
 case, and the plan was fixed before the RTL was written. A second reading of
-the plan added the three PR rows. DR-12 to DR-15 were found in the RTL later,
-LR-1 in the first layout and the FR rows by the formal proofs, and each was
-fixed there. The last column names the test or run that
+the plan added the three PR rows. DR-12 to DR-16 were found in the RTL later,
+LR-1 in the first layout, LR-2 in the constraints and the FR rows by the
+formal proofs, and each was fixed there. The last column names the test or run that
 covers the finding today.
 
 .. list-table::
@@ -182,6 +182,42 @@ covers the finding today.
      - top test ``test_enable`` (every gate passes every edge while idle with
        ``test_en_i`` high, checked by a probe and by an assertion in every
        gate, then a run with it low) and ``make elab``
+   * - DR-16
+     - Software writes seed word 5 over APB, and ``rst_ni`` falls 0.3 ns
+       before the edge that ends the write cycle. The seed macro's
+       ``ce_in``, ``we_in`` and ``addr_in`` are decoded from flops that the
+       core reset clears at once, so they change in mid-cycle and not all
+       together. The macro can take ``we_in`` still high with the address
+       partly cleared and write the word into another seed, a FIFO seed
+       into the seed table, or a dump into another golden word, although
+       the tables are kept through every reset.
+     - high
+     - The core logic takes its reset from a synchronizer that asserts and
+       releases on edges of ``clk_i``, so every macro port changes only at
+       an edge and a write that meets the reset is made whole or not at
+       all. A second synchronizer that asserts at once clears the PRPG state
+       and gates the outputs that a core reset sends to 0. ``rst_ni`` must
+       now be low across two edges of ``clk_i``.
+     - top test ``table_write_reset`` (the reset at five phases of APB
+       writes to all three windows, TAP seed pushes while idle and in a
+       run, and dump writes, with the macro ports watched between edges and
+       every table word read back); ``make pnr-lbist`` (the paths from the
+       synchronizer through the flops' clear arcs to the macro ports, setup
+       and hold)
+   * - LR-2
+     - The SDC put ``core_clk`` and ``tck`` into asynchronous groups. The
+       command and seed that kl_tdr holds for the crossing reach the
+       register file and the seed macro's write-data register with no
+       bound, although the core uses them 2.5 to 3 core cycles after the
+       TCK edge that raised their request. A slow route would go unseen at
+       floorplan and at sign-off.
+     - medium
+     - Every path between the clocks is bounded to one core period without
+       clock latency, the levels into the synchronizers' first flops are
+       false paths, and hold is not checked between the clocks. The SDC
+       gives the reason for each.
+     - ``make synth-lbist`` and ``make pnr-lbist`` (worst slack of the
+       crossing in each direction, required to be positive)
    * - FR-1
      - Found by the formal proofs (``abort``). An abort in scan meets a
        ``part_rst_ack_i`` still high from an earlier reset. The exit waits
