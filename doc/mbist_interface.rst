@@ -153,7 +153,7 @@ a rising edge when it had that value at the falling edge before.
    * - ``irq_o``
      - out
      - 1
-     - Interrupt, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
+     - Interrupt, level, ``|(IRQ_STATUS & IRQ_ENABLE)``
    * - ``mem_req_o``
      - out
      - 1
@@ -779,6 +779,11 @@ register is always loaded before ``busy_o`` falls. The run takes F - E = 2 + the
 its passes of (S + overhead) cycles. The end of the analysis of a raw test is
 the edge *t0 + S + 4*, at which the controller takes the verdict.
 
+A memory is under test from the edge before slot 0 of its raw test until
+its last step ends, at edge *t0 + S + 4* of its last pass, or *t0 + S + 8*
+when that pass is a raw test followed by a repair load with VERIFY off. The
+next memory is under test from the edge after it.
+
 The steps of each selected memory, in index order:
 
 1. Raw test: a pass in raw mode over all P physical columns, with the repair
@@ -893,10 +898,18 @@ Where requests meet
      - one abort at that edge, and ERROR.ACK_DROP is set
    * - an abort at the edge that ends the analysis of a raw test
      - the abort wins: VERDICT none, status aborted, repair register unchanged
-   * - an abort at the edge that ends a verify test, which is also the
-       edge at which the next memory's pass starts
+   * - an abort at the edge at which a memory's last step ends, after a
+       verify test or a repair load
      - the abort wins: the memory reads aborted and keeps the VERDICT, SOL
-       and repair register of its analysis; the next memory stays not tested
+       and repair register of its analysis, and the next memory stays not
+       tested
+   * - an abort at the edge after that, one edge before the next memory's
+       slot 0
+     - the next memory reads aborted, although only its slot 0 reaches the
+       macro
+   * - an IRQ_STATUS or ERROR clear that executes at the edge at which an
+       event sets the same bit
+     - the bit stays set
    * - an ABORT whose setup phase ends at the edge at which a ``start_i``
        run starts
      - the block counts as idle there, so the ABORT is ignored and the run

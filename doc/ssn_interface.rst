@@ -409,7 +409,9 @@ and ``src_ready_o`` are high. The host assembles six words into one of its
 two slot buffers. It raises ``src_ready_o`` while a buffer is free or being
 filled, so a source without gaps keeps the ring full of requests. A whole
 slot waits in its buffer until the scheduler sends it or refuses it, and the
-source stalls while both buffers hold whole slots.
+source stalls while both buffers hold whole slots. A slot leaves its buffer
+at the edge that ends its decision cycle, so ``src_ready_o`` can rise in the
+next cycle.
 
 A word whose first bit is high starts a slot. If that word arrives while a
 slot is half assembled, the partial slot is discarded, FRAMING_COUNT counts
@@ -421,7 +423,8 @@ Scheduler
 ~~~~~~~~~
 
 The host numbers the slots it sends modulo 16 (the frame position) from
-reset. At each decision it sends:
+reset, and the round-robin pointer starts at node 0. At each decision it
+sends:
 
 1. at position 15, a free EMPTY slot;
 2. at positions 3, 7 and 11, while any node owes responses, an EMPTY slot
@@ -483,8 +486,9 @@ Host registers
 A WRITE or READ with ADDR 0xF reaches these registers. The tag holds the
 byte address and a WRITE's data 31:0 the value. The RESULT has code OK, or
 SLVERR for an unmapped address (any address not in the table, unaligned
-ones included) or a write to a read-only register, which has no effect. A READ returns the value in data 31:0, and 0 for an unmapped
-address.
+ones included) or a write to a read-only register, which has no effect. A
+READ returns in data 31:0 the value that the register held at the start of
+its decision cycle, and 0 for an unmapped address.
 
 .. list-table::
    :header-rows: 1
@@ -564,7 +568,9 @@ state, and passes the other five words or puts its own in their place.
      - Passed unchanged
 
 In every case the header leaves with CREDIT bit *k* set if the node has a
-seed credit to return, one credit per header. A response slot carries KIND,
+seed credit to return, one credit per header. A credit returned at an
+Update-DR goes into the first header that is at the node's input in the
+cycle after the update edge or later. A response slot carries KIND,
 tag and data of the response, ADDR *k*, and the credit bits of the header it
 replaced. A request that a node turns into a free EMPTY slot leaves with
 tag and data 0.
@@ -588,10 +594,13 @@ order, so a command waits behind at most the two buffered seeds, and seeds
 that arrive after a command wait until it has finished. FLUSH is the one
 exception (see `FLUSH`_).
 
-A node holds one response ready at a time. Its TDR engine waits while that
-response has not left. Every response of a node, its seed ERRORs included,
-leaves in the order the node produced it, so the responses of one node reach
-the sink in request order.
+A node holds one response ready for a slot, and its TDR engine holds at
+most one more behind it, or two when one transfer ends two items (see
+`Wait limit`_). The engine starts no transfer while a response of its own
+waits for the node's response register, and it goes on with its transfers
+while the node's response waits for a slot. Every response of a node, its
+seed ERRORs included, leaves in the order the node produced it, so the
+responses of one node reach the sink in request order.
 
 Node settings
 ~~~~~~~~~~~~~
@@ -616,7 +625,9 @@ unknown setting.
      - GAP
      - 8
      - TCK cycles from an Update-DR to the next Capture-DR of the same
-       instance, 7:0. A stored value of 0 counts as 1
+       instance, 7:0. A stored value of 0 counts as 1. A new value applies
+       from the next update edge, or the edge at which the update would have
+       come, and a gap already counting keeps the old value
 
 TDR engine
 ----------
@@ -724,9 +735,8 @@ read of a COLLECT counts as one) has its result. A COLLECT interrupted by a
 fall of ``ssn_en_i`` continues with its next read when the port is back.
 From the edge at which ``ssn_en_i`` is sampled low to the edge at which the
 port select changes, at most 2 (65 + GAP) + WAIT_LIMIT + 65 edges pass, plus
-the time that a response of the node waits for a slot, because no transfer
-starts while one waits. The WAIT_LIMIT term counts only when PENDING does not
-clear.
+the time for which a response of the engine waits behind the node's
+response. The WAIT_LIMIT term counts only when PENDING does not clear.
 
 Transfer counts
 ~~~~~~~~~~~~~~~
@@ -751,13 +761,14 @@ Transfer counts
      - 146 *n* + 65
 
 These counts assume that every capture shows PENDING = 0 and that the
-response register is free. From idle, the first capture edge comes two edges
-after the job is presented. A seed's turnaround through the LBIST crossing,
-from its Update-DR to the first capture that shows PENDING = 0, is 3 edges
-with a 425 MHz core clock, so the reset GAP of 8 leaves 5 edges of margin.
-GAP 3 or less makes every transfer after an update fail once at that clock
-ratio. A slower core clock lengthens the turnaround, and you can raise GAP
-with CONFIG.
+node's response register takes every response of the engine at once. From
+idle, the first capture edge is the second edge after the one at which the
+node stores word 5 of the request. A seed's turnaround through the LBIST
+crossing, from its Update-DR to the first capture that shows PENDING = 0, is
+3 edges with a 425 MHz core clock, so the reset GAP of 8 leaves 5 edges of
+margin. GAP 3 or less makes every transfer after an update fail once at that
+clock ratio. A slower core clock lengthens the turnaround, and you can raise
+GAP with CONFIG.
 
 Errors
 ------
@@ -802,6 +813,12 @@ the command itself completes. The node then sees PENDING = 1 until the
 counters are valid again, and the command gets code DROPPED, because its
 result capture no longer shows RESULT 1 or 2. A seed in flight is confirmed
 from the count as usual.
+
+A TAP reset does not reset the TDR shift registers of the instance. When it
+meets the capture or the shifts of a transfer, the transfer's update is
+therefore either taken whole or dropped while the crossing is still closed
+after the reset, and the node reports the seed or command from the counters,
+as for a TAP reset between transfers.
 
 Where events meet
 -----------------
