@@ -235,7 +235,7 @@ Many registers of the block load through clock gates rather than enable
 multiplexers. While ``test_en_i`` is high, every clock gate passes every
 rising edge of its clock, so every register behind a gate loads on each edge
 of ``clk_i`` or ``tck_i`` and can be scanned by the SoC. No reset reaches a
-clock gate. Both reset synchronizers are bypassed while ``test_en_i`` is
+clock gate. Every reset synchronizer is bypassed while ``test_en_i`` is
 high, so ``rst_ni`` and ``trst_ni`` reach their flops directly and the SoC
 controls every reset from the pins.
 

@@ -9,9 +9,10 @@ Release 1.2 holds all three blocks, and every ID register reads version
 
 - The LBIST block (`kl_top`, ID register 0x4B4C0102): an at-speed logic
   BIST and seed-compression controller for one core partition of up to 400
-  scan chains of 512 flops. Since release 1.1 it takes the write data of its
-  three macros from falling-edge registers for hold at BC, and release 1.2
-  changes only its ID register.
+  scan chains of 512 flops. It takes the write data of its three macros
+  from falling-edge registers for hold at BC, and its core logic takes the
+  core reset on clock edges, so that a reset never moves a macro's port
+  between edges.
 - The memory BIST block (`kl_mbist`, ID register 0x4B4D0102), first released
   as 1.1: a March-based memory BIST controller with built-in redundancy
   analysis and repair for ASAP7 SRAM macros. Release 1.2 decodes the
@@ -83,10 +84,13 @@ through two IEEE 1149.1 test data registers.
   four-phase crossing, with pending flags, a sticky overrun flag and counters
   for tester recovery.
 - A static test enable (`test_en_i`) that opens every clock gate and bypasses
-  both reset synchronizers while the SoC scans the flops of the block.
+  every reset synchronizer while the SoC scans the flops of the block.
 - Every synchronous core input is registered on the falling edge of `clk_i`,
   which gives the ports half a cycle of hold margin against the clock
   insertion delay.
+- A core reset that the core logic takes on edges of `clk_i`, so that a
+  table write that meets it is made whole or not at all. The outputs that a
+  core reset sends to 0 fall at once.
 
 ## Memory BIST block
 
@@ -288,11 +292,13 @@ customer's figures.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | under 12,000 | 11,819 | `make synth-lbist` |
-| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +400.5 ps | `make synth-lbist` |
+| Cells without macros, flat synthesis | under 12,000 | 11,879 | `make synth-lbist` |
+| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +438.2 ps | `make synth-lbist` |
 | Worst hold slack at the fast corner (BC), floorplan | not negative | +14.2 ps | `make synth-lbist` |
-| Layout of release 1.1 (1.2 changes only the ID register): routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.5 ps (WC), hold +9.1 ps functional and +26.1 ps scan (BC), clock-gate enables +51.5 / +120.1 ps | `make pnr-lbist` |
-| Layout of release 1.0 | as above | not met: setup +28.3 ps (WC), hold -3.3 ps (BC) into the seed macro's write data, fixed in 1.1 | `make pnr-lbist` |
+| Worst slack of the TAP crossing's data, bounded to 2,353 ps, floorplan, TCK to core / core to TCK (WC) | not negative | +1,670.9 / +1,738.8 ps | `make synth-lbist` |
+| Layout of the shipped RTL: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +97.7 ps (WC), hold +16.2 ps functional and +27.9 ps scan (BC), clock-gate enables +199.2 / +123.6 ps, 14,131 cells at 43.0 % utilization | `make pnr-lbist` |
+| Layout: TAP crossing's data against its bound, TCK to core / core to TCK | not negative | +1,479.2 / +1,641.4 ps (WC, functional) | `make pnr-lbist` |
+| Layout: core reset synchronizer through the flops' clear arcs into the table macros' `ce_in`, `we_in` and `addr_in` | not negative | setup +935.6 ps (WC), hold +211.3 ps (BC) | `make pnr-lbist` |
 | Cycles between patterns, L = 1, full rate, single capture / pair | L + 4 = 5 | 4 / 5 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, full rate, single / pair | 12 | 11 / 12 | `make test` (measure_pattern_cost) |
 | Cycles between patterns, L = 8, half rate, single / pair | 2 (L + 4) = 24 | 21 / 22 | `make test` (measure_pattern_cost) |
@@ -307,7 +313,7 @@ customer's figures.
 | Test plan cover points hit | all | 62 of 62 (and 13 of 14 RTL cover properties) | `make coverage` |
 | Formal proofs | all pass | 6 of 6 pass (`cdc` bounded at 58 steps, `fifo` at 18 cycles, the others unbounded) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived (M15, M35) | `make mutants-ci` |
-| Gate-level `smoke` / reset from X | pass | TEST PASSED / 59 of 59 checks | `make gls` |
+| Gate-level `smoke` / reset from X, on the netlist of the shipped RTL | pass | TEST PASSED / 59 of 59 checks | `make gls` |
 
 Per-unit cells from the hierarchical run of `make synth-lbist` (port buffers
 included, so the sum is above the flat figure):
@@ -349,7 +355,7 @@ bind every block and those of its specification.
 | Formal proofs at small sizes | all pass | 5 of 5 pass, all unbounded (`mbist_bira` and `mbist_march` by induction at depth 2) | `make formal` |
 | Mutants, 30 rows | at most 2 waived | 25 killed, 4 proved equivalent (M43, M50, M58, M62), 1 waived (M44) | `make mutants-ci` |
 | Gate-level test on the flat netlist / reset from X | pass | repair_cell_row TEST PASSED / 57 of 57 checks | `make gls` |
-| Layout: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +51.7 ps (WC), hold +23.0 ps (BC), clock-gate enables +310.8 / +200.9 ps, the same in both modes (older RTL, see known issues) | `make pnr-mbist` |
+| Layout of the shipped RTL: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +31.4 ps (WC), hold +16.4 ps (BC), clock-gate enables +298.8 / +169.3 ps, the same in both modes | `make pnr-mbist` |
 
 ### Streaming-scan network
 
@@ -415,27 +421,30 @@ None of them is a known data corruption or hang in any block.
 ### LBIST block
 
 
-- The layout of release 1.0 missed hold by 3.3 ps at BC, on three paths
-  from the byte registers of kl_prpg through one AND-OR cell into the write
-  data of the seed macro, whose library asks for 50 ps of hold against a
-  clock that arrives about 35 ps after the flops' clock. The golden and mask
-  macros had the same structure at +2.2 and +5.0 ps. Release 1.1 takes the
-  write data of all three macros from falling-edge registers, and its layout
-  passes. Its worst BC hold slack in functional mode, +9.1 ps, is now on
-  the path from the GLFSR of kl_sig to the last-signature register of
-  kl_diag, whose gated clock arrives about 34 ps later. In that release 1.0 layout the next weakest macro pins were
-  the golden macro's we_in, ce_in and addr_in at +10.5 to +13.6 ps, and the
-  kl_xmask shadow-to-active mask registers were at +8.9 ps. Detailed routing
-  took 2.5 hours on 4 cores of a machine shared with other builds.
+- The layout's margins are thin. Its worst BC hold slack, +16.2 ps in
+  functional mode, is on the status copy of kl_cmd_cdc (`seed_epoch_late_q`
+  into `mirror_o`), and its worst WC setup slack, +97.7 ps, is the
+  half-cycle path from the falling-edge `psel` register into the
+  configuration registers. Routing took 26 minutes on the 8 cores of a
+  machine shared with another layout.
+- `rst_ni` must be low across two rising edges of `clk_i`, because the core
+  logic takes the reset through a synchronizer that asserts on clock edges.
+  A shorter pulse, which the specification does not allow, may leave the
+  core logic running while the PRPG state is cleared and the gated outputs
+  fall for the length of the pulse.
+- The clear arcs of the flops are timed only by the sign-off check of the
+  paths from the core reset synchronizer into the table macros. The same
+  paths into other flops and outputs are not timed. A flop with a reset is
+  held by it, a data flop without one is read only under control flops that
+  the reset clears, and the outputs are gated by the reset that asserts at
+  once.
 - The RTL cover property OverrunSetOnCapture_C in kl_tdr (a drop and the
   capture that clears OVERRUN on the same TCK edge) is not hit by any test.
-- The first layout stopped in clock tree synthesis with 941 hold violations
-  from the input ports (design review row LR-1). The falling-edge input stage
-  fixed it, and the second layout passed.
 - The flat cell count moves with small RTL changes, because the mapping of
-  the XOR trees changes. It is 11,819 on release 1.2 and was 11,895 on 1.1 (11,443 on 1.0, before
-  the 384 falling-edge write-data flops), and an intermediate commit of
-  release 1.0 gave 12,682, over the target, so the margin is thin.
+  the XOR trees changes. It is 11,879 on the shipped RTL (the core reset on
+  clock edges added 60 cells to the 11,819 of release 1.2) and was 11,895 on
+  1.1, and an intermediate commit of release 1.0 gave 12,682, over the
+  target, so the margin is thin. `make synth-lbist` fails at 12,000 cells.
 - The 2-core CI figure was not measured again for release 1.2, which adds
   8 network tests, 4 proofs and the network's coverage report. On all 8
   cores of a shared machine the release took 25.5 minutes: elab 9 s,
@@ -489,9 +498,9 @@ None of them is a known data corruption or hang in any block.
   cube within the search limit. All are comparator faults.
 - The sample-circuit response check needs chains of exactly 8 flops, and no
   sample-circuit run has a core reset or abort in the middle.
-- A TDR capture in the first two TCK edges after a core reset is asserted can
-  still show the counters from before the reset, because the reset reaches
-  the TCK side through a synchronizer.
+- A TDR capture in the first two TCK edges after the core logic enters a
+  core reset can still show the counters from before the reset, because
+  the reset reaches the TCK side through a synchronizer.
 - An abort accepted on the edge at which a held quiesce acknowledge times
   out is not tested at any level; the kl_part unit bench covers an abort one
   edge earlier.
@@ -499,12 +508,6 @@ None of them is a known data corruption or hang in any block.
   SDF, and its Verilator build uses the project's own models of the four
   sequential cells, because the PDK's flop models race in Verilator. The
   reset from X runs in Icarus on the PDK models.
-- The gate-level tests of the LBIST block (`smoke`) and of the memory BIST
-  block (`repair_cell_row`) were not run again on release 1.2, whose
-  LBIST change is the ID register alone. Their reset-from-X checks
-  were run on the 1.2 netlists of `make synth-lbist` and `make
-  synth-mbist` with the Icarus commands of `make gls`, outside the script:
-  59 of 59 and 57 of 57 checks pass, the ID reads included.
 - Two mutants are waived, each with its reason in
   dv/tests/cases/mutant_waivers.list: M15 changes a reset value that only
   matters before the first START, and M35 adds a loop iteration on a chain
@@ -512,15 +515,10 @@ None of them is a known data corruption or hang in any block.
 
 ### Memory BIST block
 
-- The routed layout (`make pnr-mbist`) was made of older RTL, with the ID
-  register at 0x4B4D0001 instead of 0x4B4D0102 and before the rework of the
-  collar's column decode and failing-column extraction and of the registers'
-  repair read. None of these changes is in the routed layout. Its detailed
-  routing took 2.1 hours on 4 cores of a machine shared with other builds,
-  and its flat synthesis gave 24,385 cells, not the 23,176 of `make
-  synth-mbist` on the current RTL. The routed design has 25,737 cells
-  without fill and tap cells at 22.7 % utilization of the fixed 196 um core,
-  which the 2048 x 39 macro's height sets.
+- The layout's worst WC setup slack is +31.4 ps. The routed design has
+  24,490 cells without fill and tap cells at 22.4 % utilization of the
+  fixed 196 um core, which the 2048 x 39 macro's height sets. Routing took
+  35 minutes on the 8 cores of a machine shared with another layout.
 - The flat synthesis gives 23,176 cells on release 1.2 (23,034 before the
   ID register changed, within the spread of nearly the same RTL) against
   the architecture's budget of about 10,000, down from 23,805 after two
