@@ -197,23 +197,29 @@ Clocks and resets
 crossing. The TCK reset is asserted asynchronously and released through a
 two-flop synchronizer in the TCK domain.
 
-The core reset passes a two-flop synchronizer in both directions. The core
-logic enters reset at the second rising edge of ``clk_i`` after ``rst_ni``
-falls and leaves it at the second rising edge after ``rst_ni`` rises, so
-every core flop changes only at a rising edge of ``clk_i``, also when the
-reset comes. The table macros therefore never see their enable, write enable
-or address change between two edges. ``rst_ni`` must stay low across at least
-two rising edges of ``clk_i``, and ``clk_i`` must run while it is low.
+The core reset passes two synchronizers. The first asserts at once and
+releases at the second rising edge of ``clk_i`` after ``rst_ni`` rises, so it
+stretches any low pulse of ``rst_ni``, also one given while ``clk_i`` is
+stopped. The second takes the first one's output on edges of ``clk_i`` in both
+directions and resets the core logic. The core logic therefore enters reset
+at the second rising edge of ``clk_i`` after ``rst_ni`` falls, or after
+``clk_i`` starts, and leaves it at the fourth rising edge after ``rst_ni``
+rises. Every core flop changes only at a rising edge of ``clk_i``, also when
+the reset comes, and the table macros never see their enable, write enable or
+address change between two edges.
 
 A core reset alone returns every core-domain register to its reset value and
-empties the TAP seed FIFO. A second synchronizer, which asserts at once,
-drives ``scan_en_o``, ``scan_shift_en_o``, ``scan_mode_o``, ``cc_req_o``,
-``cc_loc_o``, ``quiesce_req_o``, ``iso_en_o``, ``part_rst_req_o``, ``irq_o``,
-``bist_done_o``, ``bist_fail_o``, ``pready_o`` and ``pslverr_o`` to 0 from
-the fall of ``rst_ni`` and clears the PRPG state, so ``scan_in_o`` is 0 from
-the first rising edge of ``clk_i`` after ``rst_ni`` falls. ``pready_o`` stays
-low until the second rising edge of ``clk_i`` after the release, so an APB
-access that starts in that time waits. The tables are not cleared by any
+empties the TAP seed FIFO. The first synchronizer drives ``scan_en_o``,
+``scan_shift_en_o``, ``scan_mode_o``, ``cc_req_o``, ``cc_loc_o``,
+``quiesce_req_o``, ``iso_en_o``, ``part_rst_req_o``, ``irq_o``,
+``bist_done_o``, ``bist_fail_o``, ``pready_o`` and ``pslverr_o`` to 0 from the
+fall of ``rst_ni`` until the core logic has left reset, and it clears the PRPG
+state, so ``scan_in_o`` is 0 from the first rising edge of ``clk_i`` after
+``rst_ni`` falls. An APB access that starts before the core logic has left
+reset waits. The APB master may be reset with the block and change its
+outputs at any time after ``rst_ni`` falls, because the block holds the
+address, data and strobes of a table access from its start until the table
+answers. The tables are not cleared by any
 reset. The SoC must reset the partition whenever it resets this block. The
 TCK half of the crossing sees the core reset as a synchronized clear and
 reports a command in flight as dropped (see `Drops`_).
@@ -624,7 +630,7 @@ the value the register held before that edge. In this document an APB write
 "executes" on the edge that ends its setup phase.
 
 Register accesses complete in the access phase with no wait states, except in
-the two cycles after a core reset ends and when a TAP access wins the
+the two cycles after the core logic leaves reset and when a TAP access wins the
 arbiter in the same cycle, which adds one wait state. Table accesses insert wait states
 (see `Tables`_). ``pslverr_o`` is high only in the cycle in which
 ``pready_o`` is high. ``prdata_o`` is 0 except in the completing cycle of a
@@ -1047,7 +1053,7 @@ Error outcomes
      - Wait in the capture window until it arrives or the run is aborted
    * - TAP command or seed during a core reset
      - Dropped, RESULT 3 or DROPPED, with OVERRUN in the next capture from
-       the third TCK edge of the reset on (see `Drops`_)
+       the fourth TCK edge of the reset on (see `Drops`_)
 
 Every run that ends, for whatever reason, sets STATUS.DONE and
 IRQ_STATUS.DONE. STATUS.PASS is set only when the run completed with no
@@ -1136,11 +1142,13 @@ show OVERRUN = 0, and the next capture with PENDING = 0 shows 1. If an access
 capture falls in between and shows the flag, that capture clears it.
 
 The core reset reaches the TCK side through a synchronizer. A command or
-seed in flight when the core logic enters reset, or updated at one of the
-first two rising edges of ``tck_i`` after that edge, is taken as in flight
-and reported by RESULT 3 or DROPPED only. From the third rising edge of
-``tck_i`` on, a command or seed is dropped at its Update-DR with OVERRUN as
-well.
+seed that the core acknowledged before it entered reset can still be
+reported as done (RESULT 1 or 2, or DROPPED = 0), and such a seed is lost
+with the FIFO all the same. Any other command or seed in flight when the
+core logic enters reset, or updated at one of the first two rising edges of
+``tck_i`` after that edge, is reported by RESULT 3 or DROPPED only. One
+updated at the third edge is reported either way, and from the fourth edge on
+a command or seed is dropped at its Update-DR with OVERRUN as well.
 
 STATUS.SEED_OVERRUN records a seed dropped for a full FIFO and a command or
 seed updated while one was in flight. A drop of the second kind reaches it
@@ -1178,7 +1186,8 @@ TAP seed FIFO
 
 The FIFO holds 64 seeds in words 64 to 127 of the seed macro. Seeds written
 while idle are kept for the next START. The FIFO is emptied at the end of
-every run, at an abort and at a core reset, so no seed of one run is used by
+every run, at an abort and at a core reset (a seed accepted just before
+the reset included), so no seed of one run is used by
 the next. A seed that arrives while 64 are held, the one in flight included,
 is dropped with SEED_OVERRUN. A FIFO write and a seed prefetch that meet on
 the macro port are served in turn, the prefetch first, and the other waits

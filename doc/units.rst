@@ -11,11 +11,15 @@ timing that each side may rely on. The behaviour at the block's ports is in
 the interface specification.
 
 All units run on ``clk_i`` with the core reset that asserts and releases on
-edges of ``clk_i``, except the TCK half of ``kl_regs``. The core reset that
-asserts at once goes to three places only: the PRPG state of ``kl_prpg``
-(``prpg_rst_ni``), the APB answer of ``kl_regs`` (``out_rst_ni``) and the
-input checks of ``kl_input_stage`` (``check_rst_ni``). ``kl_top`` gates the
-other outputs that a core reset sends to 0 with it. Pulses are high for exactly one cycle. The test enable
+edges of ``clk_i``, except the TCK half of ``kl_regs``. The first core reset
+synchronizer, which asserts at once, goes to the PRPG state of ``kl_prpg``
+(``prpg_rst_ni``) and turns off the checks on the SoC's inputs in
+``kl_input_stage`` (``check_rst_ni``). ANDed with the core reset, it gates the
+APB answer in ``kl_regs`` (``out_rst_ni``, which also turns off the checks on
+the APB requester there) and the other outputs that a core reset sends to 0,
+in ``kl_top``. ``kl_regs`` raises ``apb_hold_o`` from the edge at which an
+APB table access starts until the table answers, and ``kl_input_stage``
+stops loading the APB address, data and strobes while it is high. Pulses are high for exactly one cycle. The test enable
 ``test_en_i`` goes from the block port straight to every unit that holds a
 clock gate (all but ``kl_part``), and inside it to the gates.
 

@@ -7,6 +7,10 @@ module kl_arbiter
 (
     input  logic       clk_i,
     input  logic       rst_ni,
+    // Turns the check on the requesters off at once at a reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       check_rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       apb_req_i,
     input  kl_access_t apb_access_i,
     output logic       apb_done_o,
@@ -16,6 +20,7 @@ module kl_arbiter
     output logic       valid_o,
     output kl_access_t access_o,
     output logic       tap_o,
+    output logic       apb_hold_o,
     input  logic       done_i
 );
 
@@ -35,6 +40,7 @@ module kl_arbiter
   assign valid_o    = !hold_q && (apb_req_i || tap_req_i);
   assign access_o   = pick_tap ? tap_access_i : apb_access_i;
   assign tap_o      = pick_tap;
+  assign apb_hold_o = hold_q && !owner_tap_q;
 
   // Route the answer
   assign apb_done_o = done_i && !pick_tap;
@@ -72,7 +78,8 @@ module kl_arbiter
 
   // Check the grant
   `KL_ASSERT(DoneWhenServing_A, done_i |-> valid_o || hold_q, clk_i, rst_ni)
-  `KL_ASSERT(OwnerKeepsRequest_A, hold_q |-> (owner_tap_q ? tap_req_i : apb_req_i), clk_i, rst_ni)
+  `KL_ASSERT(OwnerKeepsRequest_A, hold_q |-> (owner_tap_q ? tap_req_i : apb_req_i), clk_i,
+             rst_ni && check_rst_ni)
   `KL_ASSERT(OneDone_A, !(apb_done_o && tap_done_o), clk_i, rst_ni)
   `KL_COVER(Collision_C, valid_o && collision, clk_i, rst_ni)
   `KL_COVER(CollisionTapWins_C, valid_o && collision && pick_tap, clk_i, rst_ni)

@@ -12,6 +12,8 @@ module kl_input_stage
     /* verilator lint_off UNUSEDSIGNAL */
     input logic check_rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic test_en_i,
+    input logic apb_hold_i,
 
     // APB4 request
     input  logic                      psel_i,
@@ -40,6 +42,9 @@ module kl_input_stage
     output logic [NumChains-1:0] scan_out_o
 );
 
+  logic clk_n;
+  logic apb_clk;
+
   // The inputs are launched by rising-edge flops outside the block with a
   // minimum delay far below the clock insertion delay inside it. Taking them
   // on the falling edge gives every input half a cycle of hold margin, and
@@ -66,11 +71,28 @@ module kl_input_stage
   // Register the data inputs, which the logic behind reads only under a
   // registered control input
   always_ff @(negedge clk_i) begin
-    pwrite_o   <= pwrite_i;
-    paddr_o    <= paddr_i;
-    pwdata_o   <= pwdata_i;
-    pstrb_o    <= pstrb_i;
     scan_out_o <= scan_out_i;
+  end
+
+  // Hold the APB data through a table access of APB
+  // The table units read the access from these flops until the table
+  // answers. An APB master that is reset with the block may change its
+  // outputs in mid-cycle before the core takes the reset, so the flops stop
+  // loading for that time and a table write keeps its address and data.
+  assign clk_n = !clk_i;
+
+  kl_clock_gate u_apb_gate (
+      .clk_i    (clk_n),
+      .en_i     (!apb_hold_i),
+      .test_en_i(test_en_i),
+      .clk_o    (apb_clk)
+  );
+
+  always_ff @(posedge apb_clk) begin
+    pwrite_o <= pwrite_i;
+    paddr_o  <= paddr_i;
+    pwdata_o <= pwdata_i;
+    pstrb_o  <= pstrb_i;
   end
 
   // Inputs must settle before the falling edge

@@ -104,8 +104,10 @@ module kl_prpg
   assign prpg_step = {^(prpg_q & kl_tables_pkg::PrpgFeedback), prpg_q[PrpgWidth-1:1]};
 
   // A reseed never comes with a shift, so the three sources are picked by
-  // one-hot selects in a single AND-OR level.
-  assign prpg_reseed = reseed_load;
+  // one-hot selects in a single AND-OR level. No seed is loaded while the
+  // state is held in reset, because the rest of the core takes the reset two
+  // edges later and scan_in_o must be 0 from the first edge.
+  assign prpg_reseed = reseed_load && prpg_rst_ni;
   assign prpg_shift = shift_i;
   assign prpg_hold = !(reseed_load || shift_i);
   assign prpg_d = ({PrpgWidth{prpg_reseed}} & shadow_q) | ({PrpgWidth{prpg_shift}} & prpg_step)

@@ -73,7 +73,9 @@ module kl_regs
     // Status
     output logic irq_o,
     output logic bist_done_o,
-    output logic bist_fail_o
+    output logic bist_fail_o,
+
+    output logic apb_hold_o
 );
 
   // APB side
@@ -154,6 +156,7 @@ module kl_regs
   kl_arbiter u_arbiter (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .check_rst_ni(out_rst_ni),
       .apb_req_i   (apb_req),
       .apb_access_i(apb_access),
       .apb_done_o  (apb_done),
@@ -163,6 +166,7 @@ module kl_regs
       .valid_o     (access_valid),
       .access_o    (access),
       .tap_o       (access_tap),
+      .apb_hold_o  (apb_hold_o),
       .done_i      (access_done)
   );
 

@@ -74,12 +74,12 @@ module kl_regs_apb
   `KL_ASSERT(ErrorWithReady_A, pslverr_o |-> pready_o, clk_i, rst_ni)
   `KL_ASSERT(DataWithReady_A, !pready_o |-> prdata_o == '0, clk_i, rst_ni)
   `KL_ASSERT(ReadyIsPulse_A, pready_o |=> !pready_o, clk_i, rst_ni)
-  `KL_ASSERT(DoneWithRequest_A, done_i |-> req_o, clk_i, rst_ni)
+  `KL_ASSERT(DoneWithRequest_A, done_i |-> req_o, clk_i, rst_ni && out_rst_ni)
   `KL_ASSERT(ReadyInTransfer_A, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
 
   // Check the master
   `KL_ASSERT(HoldAddress_A, req_o && !done_i |=> psel_i && $stable(paddr_i) && $stable(pwrite_i),
-             clk_i, rst_ni)
+             clk_i, rst_ni && out_rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

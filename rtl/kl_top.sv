@@ -64,7 +64,9 @@ module kl_top
   // Synchronized resets
   logic                                 core_rst_n;
   logic                                 core_arst_n;
+  logic                                 core_out_rst_n;
   logic                                 tck_rst_n;
+  logic                                 apb_hold;
 
   // Outputs sent to 0 at once by a core reset
   logic                                 scan_en;
@@ -138,24 +140,28 @@ module kl_top
   // The table macros sample enable, write enable and address at a rising
   // edge. Flops cleared in mid-cycle would change those pins at different
   // times before the edge and could misdirect a write, so the core logic is
-  // reset from a synchronizer that asserts on an edge as well. The outputs
-  // that a core reset sends to 0 and the PRPG state use the reset that
-  // asserts at once.
-  kl_rst_sync #(
-      .SyncAssert(1'b1)
-  ) u_core_rst_sync (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .test_en_i(test_en_i),
-      .rst_no   (core_rst_n)
-  );
-
+  // reset from a second synchronizer that asserts on an edge as well. It
+  // follows the first one, which stretches any pulse of rst_ni until clk_i
+  // has run two edges. The outputs that a core reset sends to 0 and the PRPG
+  // state use the first one, which asserts at once.
   kl_rst_sync u_core_arst_sync (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
       .rst_no   (core_arst_n)
   );
+
+  kl_rst_sync #(
+      .SyncAssert(1'b1)
+  ) u_core_rst_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (core_arst_n),
+      .test_en_i(test_en_i),
+      .rst_no   (core_rst_n)
+  );
+
+  // Hold the outputs at 0 from the fall of rst_ni until the core has left reset
+  assign core_out_rst_n = core_arst_n && core_rst_n;
 
   kl_rst_sync u_tck_rst_sync (
       .clk_i(tck_i),
@@ -168,6 +174,8 @@ module kl_top
       .clk_i         (clk_i),
       .rst_ni        (core_rst_n),
       .check_rst_ni  (core_arst_n),
+      .test_en_i     (test_en_i),
+      .apb_hold_i    (apb_hold),
       .psel_i        (psel_i),
       .penable_i     (penable_i),
       .pwrite_i      (pwrite_i),
@@ -193,7 +201,7 @@ module kl_top
   kl_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (core_rst_n),
-      .out_rst_ni       (core_arst_n),
+      .out_rst_ni       (core_out_rst_n),
       .tck_i            (tck_i),
       .trst_ni          (tck_rst_n),
       .test_en_i        (test_en_i),
@@ -240,7 +248,8 @@ module kl_top
       .fifo_level_i     (fifo_level),
       .irq_o            (irq),
       .bist_done_o      (bist_done),
-      .bist_fail_o      (bist_fail)
+      .bist_fail_o      (bist_fail),
+      .apb_hold_o       (apb_hold)
   );
 
   kl_part u_part (
@@ -360,17 +369,17 @@ module kl_top
   );
 
   // Send the outputs to 0 at once at a core reset
-  assign scan_en_o       = scan_en && core_arst_n;
-  assign scan_shift_en_o = scan_shift_en && core_arst_n;
-  assign scan_mode_o     = scan_mode && core_arst_n;
-  assign cc_req_o        = cc_req && core_arst_n;
-  assign cc_loc_o        = cc_loc && core_arst_n;
-  assign quiesce_req_o   = quiesce_req && core_arst_n;
-  assign iso_en_o        = iso_en && core_arst_n;
-  assign part_rst_req_o  = part_rst_req && core_arst_n;
-  assign irq_o           = irq && core_arst_n;
-  assign bist_done_o     = bist_done && core_arst_n;
-  assign bist_fail_o     = bist_fail && core_arst_n;
+  assign scan_en_o       = scan_en && core_out_rst_n;
+  assign scan_shift_en_o = scan_shift_en && core_out_rst_n;
+  assign scan_mode_o     = scan_mode && core_out_rst_n;
+  assign cc_req_o        = cc_req && core_out_rst_n;
+  assign cc_loc_o        = cc_loc && core_out_rst_n;
+  assign quiesce_req_o   = quiesce_req && core_out_rst_n;
+  assign iso_en_o        = iso_en && core_out_rst_n;
+  assign part_rst_req_o  = part_rst_req && core_out_rst_n;
+  assign irq_o           = irq && core_out_rst_n;
+  assign bist_done_o     = bist_done && core_out_rst_n;
+  assign bist_fail_o     = bist_fail && core_out_rst_n;
 
   // Chain outputs must settle before the falling edge of a shift cycle
   `KL_ASSERT(ChainsSettled_A, scan_shift_en_o |-> scan_out == scan_out_i, clk_i, core_rst_n)

@@ -710,7 +710,8 @@ task automatic test_reset_alone();
       check(outputs_at_reset(), {
             "outputs not at reset values in the core reset:", reset_violations()});
 
-      // The held read may wait out the two cycles after the synchronized reset ends
+      // The core leaves reset at the fourth edge after the release, and the held
+      // read may wait out the two cycles after that
       rst_n = 1'b1;
       reset_release_time = $time;
       complete_edge = 0;
@@ -719,8 +720,8 @@ task automatic test_reset_alone();
         if (psel && penable && pready) complete_edge = n + 1;
       end
       $display("reset_alone: held APB read completed on edge %0d after the release", complete_edge);
-      check(complete_edge >= 3 && complete_edge <= 5, $sformatf(
-            "held APB read completed on edge %0d after the release, expected 3 to 5", complete_edge
+      check(complete_edge >= 5 && complete_edge <= 7, $sformatf(
+            "held APB read completed on edge %0d after the release, expected 5 to 7", complete_edge
             ));
       repeat (3000) @(posedge clk);
       traffic_stop = 1'b1;

@@ -165,7 +165,8 @@ module tb_kl_regs;
       .fifo_level_i     (fifo_level),
       .irq_o            (irq),
       .bist_done_o      (bist_done),
-      .bist_fail_o      (bist_fail)
+      .bist_fail_o      (bist_fail),
+      .apb_hold_o       ()
   );
 
   initial clk = 1'b0;
