@@ -6,7 +6,9 @@ the requirements and the plan. Each finding below was shown with a failing
 case, and the plan was fixed before the RTL was written. A second reading of
 the plan added the three PR rows. DR-12 to DR-16 were found in the RTL later,
 LR-1 in the first layout, LR-2 in the constraints and the FR rows by the
-formal proofs, and each was fixed there. The last column names the test or run that
+formal proofs, and each was fixed there. The fix of DR-16 changed the reset
+architecture, so it was reviewed in turn, once built, by a reviewer who had
+no part in it. That review found DR-17 to DR-21. The last column names the test or run that
 covers the finding today.
 
 .. list-table::
@@ -195,15 +197,70 @@ covers the finding today.
      - The core logic takes its reset from a synchronizer that asserts and
        releases on edges of ``clk_i``, so every macro port changes only at
        an edge and a write that meets the reset is made whole or not at
-       all. A second synchronizer that asserts at once clears the PRPG state
-       and gates the outputs that a core reset sends to 0. ``rst_ni`` must
-       now be low across two edges of ``clk_i``.
+       all. The first synchronizer, which asserts at once, clears the PRPG
+       state and gates the outputs that a core reset sends to 0.
      - top test ``table_write_reset`` (the reset at five phases of APB
        writes to all three windows, TAP seed pushes while idle and in a
        run, and dump writes, with the macro ports watched between edges and
        every table word read back); ``make pnr-lbist`` (the paths from the
        synchronizer through the flops' clear arcs to the macro ports, setup
        and hold)
+   * - DR-17
+     - An APB write to seed word 5 is in its data cycle. The APB master is
+       reset with the block and drives ``paddr_i`` to 0 in mid-cycle after
+       ``rst_ni`` falls. The falling-edge input stage still loads the APB
+       pins until the core takes the reset two edges later, so the seed
+       macro writes the data into seed 0.
+     - high
+     - The input stage stops loading the APB address, data and strobes from
+       the edge at which an APB table access starts until the table answers.
+       The checks on the APB requester are turned off at once at a reset.
+     - top test ``table_write_reset_bus`` (an APB master that drops its
+       outputs at the reset, at several phases of the write cycle)
+   * - DR-18
+     - ``rst_ni`` is low for 1 ns between two edges during a run, or for 20
+       ns while ``clk_i`` is stopped. The outputs fall and the PRPG state is
+       cleared, but the core logic never takes the reset, and the run goes on
+       to DONE with most of its scan data 0.
+     - medium
+     - The synchronizer that resets the core logic follows the one that
+       asserts at once, which holds any pulse until ``clk_i`` has run two
+       edges. The core leaves reset at the fourth edge after ``rst_ni``
+       rises.
+     - top tests ``reset_glitch`` and ``reset_alone`` (the held APB read
+       completes five to seven edges after the release)
+   * - DR-19
+     - ``rst_ni`` falls 400 ps before an edge that reseeds the PRPG. The
+       PRPG state is cleared at once, but the reseed still loads the
+       phase-shifted seed into the ``scan_in_o`` register at that edge.
+     - low
+     - No seed is loaded while the PRPG state is held in reset.
+     - top test ``reset_reseed_edge``
+   * - DR-20
+     - A TAP read is acknowledged by the core after ``rst_ni`` falls and
+       before the core takes the reset, and the TCK side sees the
+       acknowledge before the reset notice. The capture shows RESULT 1,
+       where the specification promised RESULT 3. A seed acknowledged the
+       same way is lost with the FIFO but not reported as dropped, and the
+       notice can reach the TCK side one edge later than specified.
+     - low
+     - The specification now says that an item acknowledged before the core
+       took the reset can be reported as done, that the FIFO loses such a
+       seed, and that OVERRUN is certain from the fourth TCK edge of the
+       reset on.
+     - none: the Drops section was corrected, and no test times a TAP update
+       against the third TCK edge of a core reset
+   * - DR-21
+     - A TAP table write is in flight and the tester is in Update-DR with
+       the next command when ``trst_ni`` falls about 80 ps before a rising
+       edge of ``tck_i``. The TCK reset clears the pending flag, which opens
+       the command load, before it sets the notice that closes it, and the
+       clock gate can pass a pulse that loads the next command into the
+       bundled command register while the core still writes the first.
+     - low
+     - None yet. The race existed before the core reset change and is in
+       the README known issues.
+     - none
    * - LR-2
      - The SDC put ``core_clk`` and ``tck`` into asynchronous groups. The
        command and seed that kl_tdr holds for the crossing reach the

@@ -204,9 +204,9 @@ stopped. The second takes the first one's output on edges of ``clk_i`` in both
 directions and resets the core logic. The core logic therefore enters reset
 at the second rising edge of ``clk_i`` after ``rst_ni`` falls, or after
 ``clk_i`` starts, and leaves it at the fourth rising edge after ``rst_ni``
-rises. Every core flop changes only at a rising edge of ``clk_i``, also when
-the reset comes, and the table macros never see their enable, write enable or
-address change between two edges.
+rises. Every core flop apart from the PRPG state changes only at an edge of
+``clk_i``, also when the reset comes, and the table macros never see their
+enable, write enable or address change between two rising edges.
 
 A core reset alone returns every core-domain register to its reset value and
 empties the TAP seed FIFO. The first synchronizer drives ``scan_en_o``,

@@ -131,8 +131,10 @@ if {$has_tck} {
 }
 
 # Resets
-# Every reset is asserted asynchronously and released through kl_rst_sync in
-# its own domain, so the paths from the reset ports are not timed.
+# Every reset port enters a kl_rst_sync of its own domain, which asserts at
+# once and releases on clock edges, so the paths from the reset ports are not
+# timed. The LBIST core logic takes its reset from a second kl_rst_sync behind
+# the first, whose paths are timed as any other.
 foreach name {rst_ni trst_ni por_ni} {
   set port [get_ports -quiet $name]
   if {[llength $port]} {

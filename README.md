@@ -427,11 +427,19 @@ None of them is a known data corruption or hang in any block.
   half-cycle path from the falling-edge `psel` register into the
   configuration registers. Routing took 26 minutes on the 8 cores of a
   machine shared with another layout.
-- `rst_ni` must be low across two rising edges of `clk_i`, because the core
-  logic takes the reset through a synchronizer that asserts on clock edges.
-  A shorter pulse, which the specification does not allow, may leave the
-  core logic running while the PRPG state is cleared and the gated outputs
-  fall for the length of the pulse.
+- A TCK reset that falls about 80 ps before a rising edge of `tck_i`, while
+  a TAP table write is in flight and the tester is in Update-DR with the next
+  command, can load that command into the bundled command register while
+  the core still writes the first one, and so move the table write. The TCK
+  reset clears the pending flag, which opens the load, before it sets the
+  notice that closes it, and the clock gate can pass the pulse. This was
+  found by reasoning in the review of the core reset change (design review
+  row DR-21), existed before it, and is not mended. No test reaches it.
+- A TAP command or seed updated at the third TCK edge after the core logic
+  enters a core reset is reported with or without OVERRUN, depending on the
+  phase of the clocks, and one acknowledged just before the core takes the
+  reset can be reported as done. No test times an update against those
+  edges.
 - The clear arcs of the flops are timed only by the sign-off check of the
   paths from the core reset synchronizer into the table macros. The same
   paths into other flops and outputs are not timed. A flop with a reset is
