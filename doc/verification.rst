@@ -507,6 +507,34 @@ requests that meet, resets of one domain and the longest seed streams.
        macro must hold still between the two edges of the write cycle. After
        the reset the written word must hold its old or its new value, and
        every other word of the three macros must keep its own.
+   * - ``table_write_reset_bus``
+     - The APB writes of ``table_write_reset`` with the reset 0.3 to 2 ns
+       before the write edge, close to either side of the falling edge among
+       them, while the APB master is reset with the block. The master drops
+       PSEL, PENABLE, PADDR, PWDATA and PSTRB 0 or 100 ps after the fall of
+       ``rst_ni`` and PWRITE 150 ps after them (the ``drop_at_reset`` option
+       of ``kl_apb_bfm``). TAP access commands that write each table follow,
+       and each must be reported as dropped. The macro pins and the table
+       contents are checked as in ``table_write_reset``.
+   * - ``reset_glitch``
+     - A 1 ns low pulse of ``rst_ni`` between two rising edges during a
+       scan shift, then a 20 ns pulse while ``clk_i`` is stopped (the
+       ``clk_stop`` control of the testbench). The reset outputs, ``pready_o``
+       and ``pslverr_o`` must fall at once and stay low up to the fourth
+       rising edge after the rise of ``rst_ni``. The registers must then read
+       their reset values, the run must not continue, and a new run must pass
+       against the model.
+   * - ``reset_reseed_edge``
+     - A run with L = 4 and a table seed for every pattern. The edges that
+       load a seed are found in an uncut run, and ``rst_ni`` then falls 400 ps
+       before each of 20 consecutive edges around one of them, in a new run
+       each time. ``scan_in_o`` must be 0 from the first rising edge after the
+       fall until the next START.
+   * - ``reset_release``
+     - Core resets released at six phases of ``clk_i``, half of them during a
+       run, with an ID read started at the release. ``pready_o`` must stay low
+       up to the fourth rising edge after the rise of ``rst_ni``, and the read
+       must then complete with the right data.
 
 Unit benches
 ------------

@@ -29,9 +29,20 @@ module kl_apb_bfm
   int unsigned stall_limit = 100000;
   bit verbose = 1'b0;
 
+  // Drop a transfer in flight when rst_ni falls, as a master reset with the
+  // block would. PWRITE follows the other pins after its own delay.
+  bit drop_at_reset = 1'b0;
+  time drop_delay = 0;
+  time pwrite_drop_delay = 150ps;
+
+  // Edges after the rise of rst_ni with pready held low, after which the
+  // two cycles of extra wait states begin
+  int unsigned reset_release_edges = 2;
+
   // Results
   int unsigned error_count = 0;
   int unsigned access_count = 0;
+  int unsigned dropped_count = 0;
   int unsigned max_register_waits = 0;
   int unsigned max_table_waits = 0;
   string first_error = "";
@@ -102,6 +113,38 @@ module kl_apb_bfm
   data_t response_data;
   logic response_error;
 
+  // Transfer state seen by the drop process
+  bit transfer_active = 1'b0;
+  bit transfer_dropped = 1'b0;
+  bit drop_pending = 1'b0;
+
+  // Release the bus at the reset, in two steps
+  always @(negedge rst_ni) begin
+    if (drop_at_reset && transfer_active) begin
+      transfer_dropped = 1'b1;
+      drop_pending = 1'b1;
+      #(drop_delay);
+      psel_o = 1'b0;
+      penable_o = 1'b0;
+      paddr_o = '0;
+      pwdata_o = '0;
+      pstrb_o = '0;
+      #(pwrite_drop_delay);
+      pwrite_o = 1'b0;
+      drop_pending = 1'b0;
+    end
+  end
+
+  // End a transfer that the drop process took over
+  task automatic abandon(output data_t rdata, output logic slverr);
+    wait (!drop_pending);
+    transfer_active = 1'b0;
+    dropped_count++;
+    rdata  = 'x;
+    slverr = 1'bx;
+    if (verbose) $display("apb: transfer dropped at the reset (t=%0t)", $time);
+  endtask
+
   // Every access runs in this one process, so its body is built once
   initial begin
     forever begin
@@ -128,6 +171,8 @@ module kl_apb_bfm
 
     // Setup phase, driven a little after the edge to stay clear of the sampling
     #(DriveDelay);
+    transfer_active  = 1'b1;
+    transfer_dropped = 1'b0;
     psel_o = 1'b1;
     penable_o = 1'b0;
     pwrite_o = req.write;
@@ -136,18 +181,23 @@ module kl_apb_bfm
     pstrb_o = req.write ? req.strb : 4'h0;
     pprot_o = 3'($urandom);
     @(posedge clk_i);
-    exempt = (release_edges < 2) || !rst_ni;
+    exempt = (release_edges < reset_release_edges) || !rst_ni;
 
     // Access phase
     #(DriveDelay);
+    if (transfer_dropped) begin
+      abandon(rdata, slverr);
+      return;
+    end
     penable_o = 1'b1;
     waits = 0;
     forever begin
       @(posedge clk_i);
+      if (transfer_dropped) break;
       if (pready_i) begin
         break;
       end
-      if (!rst_ni || release_edges <= 2) begin
+      if (!rst_ni || release_edges <= reset_release_edges) begin
         exempt = 1'b1;
       end
       waits++;
@@ -156,11 +206,22 @@ module kl_apb_bfm
         break;
       end
     end
+    if (transfer_dropped) begin
+      abandon(rdata, slverr);
+      return;
+    end
     rdata  = prdata_i;
     slverr = pslverr_i;
+
+    // A reset after the completing edge leaves the transfer done
     #(DriveDelay);
-    psel_o = 1'b0;
-    penable_o = 1'b0;
+    if (transfer_dropped) begin
+      wait (!drop_pending);
+    end else begin
+      psel_o = 1'b0;
+      penable_o = 1'b0;
+    end
+    transfer_active = 1'b0;
     access_count++;
 
     // Check the wait states
@@ -281,8 +342,9 @@ module kl_apb_bfm
 
   // Check ready, error and read data timing
   always @(posedge clk_i) begin
-    if ((!rst_ni || release_edges < 2) && pready_i) begin
-      report_error("pready high during reset or in the two cycles after its release");
+    if ((!rst_ni || release_edges < reset_release_edges) && pready_i) begin
+      report_error($sformatf("pready high during reset or in the %0d cycles after its release",
+                             reset_release_edges));
     end
     if (pslverr_i && !pready_i) begin
       report_error("pslverr high without pready");

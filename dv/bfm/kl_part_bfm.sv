@@ -40,6 +40,12 @@ module kl_part_bfm (
   int unsigned holdoff = 16;
   bit check_entry = 1'b1;
 
+  // Rising edges after the release of rst_ni that the order checks skip
+  // Set it when the core reset outlasts rst_ni, as after a short pulse, because
+  // the outputs fall at the pulse but the block is only reset some edges later.
+  int unsigned reset_stretch = 0;
+  int unsigned stretch_left = 0;
+
   // Results
   int unsigned error_count = 0;
   string first_error = "";
@@ -114,6 +120,7 @@ module kl_part_bfm (
     reset_at_cycle = 0;
     reset_on_pair = 1'b0;
     check_entry = 1'b1;
+    reset_stretch = 0;
   endtask
 
   // Assert part_reset_i from this cycle on
@@ -228,6 +235,15 @@ module kl_part_bfm (
     end
   end
 
+  // Count down the skipped edges
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stretch_left <= reset_stretch;
+    end else if (stretch_left > 0) begin
+      stretch_left <= stretch_left - 1;
+    end
+  end
+
   // Check the handshake order
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
@@ -238,7 +254,7 @@ module kl_part_bfm (
     reset_req_q <= part_rst_req_i;
     reset_ack_q <= part_rst_ack_o;
 
-    if (rst_ni) begin
+    if (rst_ni && stretch_left == 0) begin
       // Quiesce request rise
       if (quiesce_req_i && !quiesce_req_q) begin
         quiesce_count <= quiesce_count + 1;

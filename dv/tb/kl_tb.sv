@@ -13,8 +13,11 @@ module kl_tb;
   // Test enable, low except in the test_enable test
   logic test_en = 1'b0;
 
+  // Clock pause, which holds clk low and skips rising edges on the same grid
+  bit clk_stop = 1'b0;
+
   always begin
-    #1176ps clk = 1'b1;
+    #1176ps clk = !clk_stop;
     #1177ps clk = 1'b0;
   end
 
@@ -302,6 +305,7 @@ module kl_tb;
   `include "kl_test_cover.svh"
 `ifndef KL_GATE_LEVEL
   `include "kl_test_table_reset.svh"
+  `include "kl_test_reset_edges.svh"
 `endif
 
   // Collect every error source and end the test
@@ -391,6 +395,10 @@ module kl_tb;
       "reset_traffic": test_reset_traffic();
 `ifndef KL_GATE_LEVEL
       "table_write_reset": test_table_write_reset();
+      "table_write_reset_bus": test_table_write_reset_bus();
+      "reset_glitch": test_reset_glitch();
+      "reset_reseed_edge": test_reset_reseed_edge();
+      "reset_release": test_reset_release();
 `endif
       default: check(1'b0, {"unknown test ", test_name});
     endcase
