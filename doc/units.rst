@@ -3,7 +3,8 @@ Konya-LBIST unit interfaces
 
 The block is seven units joined in ``kl_top``, which holds only the three reset
 synchronizers, the falling-edge input stage ``kl_input_stage``, the gates that
-send the core outputs to 0 at a core reset, and wiring.
+send the core outputs to 0 at a core reset with the flop that opens them, and
+wiring.
 The units see the synchronous core inputs through that stage, one half cycle
 after the ports, and otherwise exactly as at the ports. Types come from ``kl_pkg`` and constant tables from
 ``kl_tables_pkg``. This page gives the signals between the units and the
@@ -14,7 +15,8 @@ All units run on ``clk_i`` with the core reset that asserts and releases on
 edges of ``clk_i``, except the TCK half of ``kl_regs``. The first core reset
 synchronizer, which asserts at once, goes to the PRPG state of ``kl_prpg``
 (``prpg_rst_ni``) and turns off the checks on the SoC's inputs in
-``kl_input_stage`` (``check_rst_ni``). ANDed with the core reset, it gates the
+``kl_input_stage`` (``check_rst_ni``). ANDed with a flop that follows the core
+reset one edge later, it gates the
 APB answer in ``kl_regs`` (``out_rst_ni``, which also turns off the checks on
 the APB requester there) and the other outputs that a core reset sends to 0,
 in ``kl_top``. ``kl_regs`` raises ``apb_hold_o`` from the edge at which an

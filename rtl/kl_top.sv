@@ -65,6 +65,7 @@ module kl_top
   logic                                 core_rst_n;
   logic                                 core_arst_n;
   logic                                 core_out_rst_n;
+  logic                                 out_open_q;
   logic                                 tck_rst_n;
   logic                                 apb_hold;
 
@@ -161,7 +162,17 @@ module kl_top
   );
 
   // Hold the outputs at 0 from the fall of rst_ni until the core has left reset
-  assign core_out_rst_n = core_arst_n && core_rst_n;
+  // A flop of its own opens them one edge after the core reset releases, so
+  // the large core reset net stays out of the output paths.
+  always_ff @(posedge clk_i or negedge core_arst_n) begin
+    if (!core_arst_n) begin
+      out_open_q <= 1'b0;
+    end else begin
+      out_open_q <= core_rst_n;
+    end
+  end
+
+  assign core_out_rst_n = core_arst_n && out_open_q;
 
   kl_rst_sync u_tck_rst_sync (
       .clk_i(tck_i),
