@@ -227,8 +227,10 @@ covers the finding today.
        asserts at once, which holds any pulse until ``clk_i`` has run two
        edges. The core leaves reset at the fourth edge after ``rst_ni``
        rises.
-     - top tests ``reset_glitch`` and ``reset_alone`` (the held APB read
-       completes five to seven edges after the release)
+     - top tests ``reset_glitch`` (a 1 ns pulse in a run and a 20 ns pulse
+       with ``clk_i`` stopped), ``reset_release`` (the outputs and
+       ``pready_o`` low until the fourth edge after the release, at six
+       release phases) and ``reset_alone``
    * - DR-19
      - ``rst_ni`` falls 400 ps before an edge that reseeds the PRPG. The
        PRPG state is cleared at once, but the reseed still loads the
