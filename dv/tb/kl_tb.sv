@@ -344,6 +344,9 @@ module kl_tb;
     $display("kl_tb: test %s seed %0d", test_name, test_seed);
     set_watchdog(200_000);
 
+    // Keep pready low until the core logic has left reset
+    u_apb.reset_release_edges = 4;
+
     power_on();
     case (test_name)
       "smoke": test_smoke();
