@@ -292,10 +292,10 @@ customer's figures.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | under 12,000 | 11,879 | `make synth-lbist` |
-| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +438.2 ps | `make synth-lbist` |
-| Worst hold slack at the fast corner (BC), floorplan | not negative | +14.2 ps | `make synth-lbist` |
-| Worst slack of the TAP crossing's data, bounded to 2,353 ps, floorplan, TCK to core / core to TCK (WC) | not negative | +1,670.9 / +1,738.8 ps | `make synth-lbist` |
+| Cells without macros, flat synthesis | under 12,000 | 11,974 | `make synth-lbist` |
+| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +19.6 ps (the unbuffered core reset net into the output gate's flop; the next path +433.8 ps) | `make synth-lbist` |
+| Worst hold slack at the fast corner (BC), floorplan | not negative | +8.4 ps | `make synth-lbist` |
+| Worst slack of the TAP crossing's data, bounded to 2,353 ps, floorplan, TCK to core / core to TCK (WC) | not negative | +1,650.0 / +1,763.2 ps | `make synth-lbist` |
 | Layout of the shipped RTL: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +97.7 ps (WC), hold +16.2 ps functional and +27.9 ps scan (BC), clock-gate enables +199.2 / +123.6 ps, 14,131 cells at 43.0 % utilization | `make pnr-lbist` |
 | Layout: TAP crossing's data against its bound, TCK to core / core to TCK | not negative | +1,479.2 / +1,641.4 ps (WC, functional) | `make pnr-lbist` |
 | Layout: core reset synchronizer through the flops' clear arcs into the table macros' `ce_in`, `we_in` and `addr_in` | not negative | setup +935.6 ps (WC), hold +211.3 ps (BC) | `make pnr-lbist` |
@@ -320,18 +320,19 @@ included, so the sum is above the flat figure):
 
 | Unit | Cells |
 |---|---|
-| kl_regs | 2,939 |
-| kl_xmask | 2,871 |
-| kl_prpg | 2,114 |
-| kl_sig | 1,506 |
-| kl_seq | 1,164 |
+| kl_regs | 2,969 |
+| kl_xmask | 2,872 |
+| kl_prpg | 2,092 |
+| kl_sig | 1,485 |
+| kl_seq | 1,134 |
 | kl_diag | 925 |
-| kl_input_stage | 461 |
-| kl_part | 395 |
-| two kl_rst_sync | 12 |
-| Sum, hierarchical | 12,387 |
+| kl_input_stage | 463 |
+| kl_part | 384 |
+| three kl_rst_sync | 17 |
+| Top level (output gates and their flop) | 17 |
+| Sum, hierarchical | 12,358 |
 
-The flat run is the instance figure. `make synth-lbist` takes about 8
+The flat run is the instance figure. `make synth-lbist` takes about 2 to 8
 minutes. The GLFSR update takes 288 two-input XORs with the chosen feedback
 polynomial, as reported by `make tables`.
 
@@ -449,10 +450,12 @@ None of them is a known data corruption or hang in any block.
 - The RTL cover property OverrunSetOnCapture_C in kl_tdr (a drop and the
   capture that clears OVERRUN on the same TCK edge) is not hit by any test.
 - The flat cell count moves with small RTL changes, because the mapping of
-  the XOR trees changes. It is 11,879 on the shipped RTL (the core reset on
-  clock edges added 60 cells to the 11,819 of release 1.2) and was 11,895 on
-  1.1, and an intermediate commit of release 1.0 gave 12,682, over the
-  target, so the margin is thin. `make synth-lbist` fails at 12,000 cells.
+  the XOR trees changes. It is 11,974 on the shipped RTL, 26 under the
+  target. The core reset on clock edges, the output gates and the APB hold
+  added 155 cells to the 11,819 of release 1.2, and steps of the same work
+  gave 11,879 and 11,905. Release 1.1 gave 11,895, and an intermediate commit
+  of release 1.0 gave 12,682, over the target. `make synth-lbist` fails at
+  12,000 cells.
 - The 2-core CI figure was not measured again for release 1.2, which adds
   8 network tests, 4 proofs and the network's coverage report. On all 8
   cores of a shared machine the release took 25.5 minutes: elab 9 s,
