@@ -377,7 +377,7 @@ with the plan's budget of about 16,000 cells.
 | Test plan cover points hit | all | 85 of 85, and 3 meeting cases that cannot occur with eight nodes waived with their reason (45 of 46 RTL cover properties, counted over every copy of their module) | `make coverage` |
 | Formal proofs at small sizes, host and two nodes or one engine | all pass | 4 of 4 pass, unbounded by k-induction at depth 4 (`ssn_credit`, `ssn_slots`, `ssn_tdr`, `ssn_order`), 3 to 46 s each | `make formal` |
 | Gate-level `deterministic_all` on the flat netlist / reset from X | pass | TEST PASSED / 97 of 97 checks | `make gls-ssn` |
-| Layout at 50 MHz: routed, router DRC, setup slack at WC, hold slack at BC | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +7,669.5 ps (WC), hold +31.2 ps (BC, +67.7 ps at WC), 26,693 cells at 41.5 % utilization | `make pnr-ssn` |
+| Layout at 50 MHz: routed, router DRC, setup slack at WC, hold slack at BC | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +7,669.5 ps (WC), hold +31.2 ps (BC, +67.7 ps at WC), 26,693 cells at 41.5 % utilization (layout of the release 1.2 RTL, see known issues) | `make pnr-ssn` |
 | Cells, hierarchical / flat synthesis | about 16,000 | 28,939 / 26,845 (over, see known issues) | `make synth-ssn` |
 | Worst setup slack at WC / hold slack at BC, 50 MHz, floorplan | not negative | +7,976.3 ps / +30.8 ps | `make synth-ssn` |
 
@@ -395,9 +395,7 @@ All three blocks share one CI run:
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Clean-clone CI of release 1.2, empty HOME, all 8 cores of a machine running other builds | under 120 minutes | 25.5 minutes (1,530 s), passed: 171 runs passed, 80 mutant rows killed, proved or waived, 15 proofs, coverage of all three blocks | `.ci/run` (`make ci`) |
-| Clean-clone CI of all three blocks before the network's coverage, proofs and 8 added tests, empty HOME, 2 cores (`taskset -c 2,3`) of a machine running other builds | under 90 minutes on 2 cores | 80.1 minutes (4,806 s), passed: 163 runs passed, 80 mutant rows killed, proved or waived, 11 proofs | `.ci/run` (`make ci`) |
-| Clean-clone CI of the LBIST and memory BIST blocks alone, the same way (`taskset -c 0,1`) | under 90 minutes on 2 cores | 64.2 minutes (3,849 s), passed | `.ci/run` (`make ci`) |
+| Clean-clone CI of the shipped code before the review fixes of the core reset, empty HOME, 2 cores (`taskset -c 0,1`) of a machine running a layout and other builds | under 90 minutes on 2 cores | 41.5 minutes (2,488 s), passed: 172 runs passed, 80 mutant rows killed, proved or waived, 15 proofs, coverage of all three blocks | `.ci/run` (`make ci`) |
 
 Per-unit cells from the hierarchical run of `make synth-mbist` (port buffers
 included):
@@ -456,31 +454,16 @@ None of them is a known data corruption or hang in any block.
   gave 11,879 and 11,905. Release 1.1 gave 11,895, and an intermediate commit
   of release 1.0 gave 12,682, over the target. `make synth-lbist` fails at
   12,000 cells.
-- The 2-core CI figure was not measured again for release 1.2, which adds
-  8 network tests, 4 proofs and the network's coverage report. On all 8
-  cores of a shared machine the release took 25.5 minutes: elab 9 s,
-  formal 702 s, lint 846 s, mutants-ci 1,481 s and test 1,522 s side by
-  side, then coverage 3 s. The new proofs take 3 to 46 s each and the new
-  tests 57 s together, but the network testbench with the proof copies
-  bound in builds more slowly, so the 2-core time is expected to grow by
-  some minutes and has not been measured.
-- The clean-clone CI run of all three blocks before the network's closure
-  (`.ci/run`, which calls
-  `make ci`) took 80.1 minutes on 2 cores (`taskset -c 2,3`, empty HOME):
-  elab 10 s, formal 2,206 s, lint 2,360 s, mutants-ci 4,254 s and test
-  4,801 s side by side, then coverage 3 s. The network's testbench built in
-  324 s there. That leaves about 10 minutes under the aim of 90 and 40
-  under the limit of 120. The run of the LBIST and memory BIST blocks alone
-  before the network joined took 64.2 minutes on 2 cores (`taskset -c 0,1`, empty HOME) of a machine
-  whose other cores ran other builds, so the figure is pessimistic. The
-  targets ran side by side and took turns on the two cores: elab 4 s, lint
-  2,231 s, formal 2,231 s, mutants-ci 3,504 s and test 3,844 s, then
-  coverage 2 s, using 6,897 s of CPU time. A mutant
-  whose line changes the variables that Verilator declares recompiles its
-  whole bench, because every generated file includes the changed header.
-  M65, whose header changed, took 207 s where most memory BIST top-level
-  rows took 16 to 25 s. The release 1.1 run, on 8 cores shared with a
-  layout, had taken 44.4 minutes.
+- The 2-core CI time was measured on the shipped code before the review
+  fixes of the core reset, which changed five RTL files and added four
+  tests that take about 30 s together: 41.5 minutes (2,488 s) in a clean
+  clone with an empty HOME, on 2 cores (`taskset -c 0,1`) of a machine
+  whose other cores ran a layout and other builds. The targets ran side by
+  side: elab 4 s, formal 1,116 s, lint 1,133 s, mutants-ci 2,073 s and test
+  2,482 s, then coverage 3 s. The final code was run on all 8 cores only.
+  A mutant whose line changes the variables that Verilator declares
+  recompiles its whole bench, because every generated file includes the
+  changed header.
 - The crossing proof (`cdc`) is bounded at 58 steps, which covers the first
   command and seed after two core resets but not a second one. It assumes
   at least two core clock edges per TCK cycle (the specification requires
@@ -622,8 +605,12 @@ None of them is a known data corruption or hang in any block.
   2 jobs of a loaded machine. That run predates the slot-stream cover
   module, which a netlist build now leaves out; after it the netlist build
   was checked with Verilator's lint only.
-- The layout's detailed routing took 6,210 s on 3 threads of a machine
-  shared with other builds, and the whole `make pnr-ssn` about 2 hours.
+- The layout was made of the release 1.2 RTL and not again. The shipped
+  RTL of the network differs from it in assertions and in the source lines
+  of kl_rst_sync only, and `make synth-ssn` gives the same flat netlist for
+  both, apart from the source-line attributes. The layout's detailed
+  routing took 6,210 s on 3 threads of a machine shared with other builds,
+  and the whole `make pnr-ssn` about 2 hours.
 - The synthesized network is about 1.8 times the plan's budget of about
   16,000 cells. A node with its TDR engine takes about 3,300 cells against
   the plan's 1,700: its two seeds, command, response and shift registers
