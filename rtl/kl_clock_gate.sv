@@ -2,7 +2,12 @@
 
 `include "kl_assert.svh"
 
-module kl_clock_gate (
+module kl_clock_gate #(
+    // Picks the cell on ASAP7 only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit StrongDrive = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
+) (
     input  logic clk_i,
     input  logic en_i,
     input  logic test_en_i,
@@ -10,12 +15,23 @@ module kl_clock_gate (
 );
 
 `ifdef KL_ASAP7
-  ICGx1_ASAP7_75t_R u_icg (
-      .CLK (clk_i),
-      .ENA (en_i),
-      .SE  (test_en_i),
-      .GCLK(clk_o)
-  );
+  // Drive a gate of many flops from a larger cell, because the flow puts no
+  // buffer tree behind a clock gate
+  if (StrongDrive) begin : gen_strong
+    ICGx4_ASAP7_75t_R u_icg (
+        .CLK (clk_i),
+        .ENA (en_i),
+        .SE  (test_en_i),
+        .GCLK(clk_o)
+    );
+  end else begin : gen_weak
+    ICGx1_ASAP7_75t_R u_icg (
+        .CLK (clk_i),
+        .ENA (en_i),
+        .SE  (test_en_i),
+        .GCLK(clk_o)
+    );
+  end
 `else
   logic en_latch;
 

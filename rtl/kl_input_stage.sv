@@ -81,7 +81,9 @@ module kl_input_stage
   // loading for that time and a table write keeps its address and data.
   assign clk_n = !clk_i;
 
-  kl_clock_gate u_apb_gate (
+  kl_clock_gate #(
+      .StrongDrive(1'b1)
+  ) u_apb_gate (
       .clk_i    (clk_n),
       .en_i     (!apb_hold_i),
       .test_en_i(test_en_i),

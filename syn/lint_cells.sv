@@ -35,3 +35,20 @@ module ICGx1_ASAP7_75t_R (
 endmodule
 
 /* verilator lint_on DECLFILENAME */
+
+// Larger clock gate, the same function
+module ICGx4_ASAP7_75t_R (
+    input  logic CLK,
+    input  logic ENA,
+    input  logic SE,
+    output logic GCLK
+);
+
+  ICGx1_ASAP7_75t_R u_gate (
+      .CLK (CLK),
+      .ENA (ENA),
+      .SE  (SE),
+      .GCLK(GCLK)
+  );
+
+endmodule

@@ -64,3 +64,19 @@ module ICGx1_ASAP7_75t_R (
   assign GCLK = CLK & enable;
 
 endmodule
+
+module ICGx4_ASAP7_75t_R (
+    output GCLK,
+    input  ENA,
+    input  SE,
+    input  CLK
+);
+
+  ICGx1_ASAP7_75t_R u_gate (
+      .GCLK(GCLK),
+      .ENA (ENA),
+      .SE  (SE),
+      .CLK (CLK)
+  );
+
+endmodule
