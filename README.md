@@ -292,10 +292,10 @@ customer's figures.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cells without macros, flat synthesis | under 12,000 | 11,974 | `make synth-lbist` |
+| Cells without macros, flat synthesis | under 12,000 | 11,833 | `make synth-lbist` |
 | Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +19.6 ps (the unbuffered core reset net into the output gate's flop; the next path +433.8 ps) | `make synth-lbist` |
-| Worst hold slack at the fast corner (BC), floorplan | not negative | +8.4 ps | `make synth-lbist` |
-| Worst slack of the TAP crossing's data, bounded to 2,353 ps, floorplan, TCK to core / core to TCK (WC) | not negative | +1,650.0 / +1,763.2 ps | `make synth-lbist` |
+| Worst hold slack at the fast corner (BC), floorplan | not negative | +7.9 ps | `make synth-lbist` |
+| Worst slack of the TAP crossing's data, bounded to 2,353 ps, floorplan, TCK to core / core to TCK (WC) | not negative | +1,625.8 / +1,767.2 ps | `make synth-lbist` |
 | Layout of the shipped RTL: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +97.7 ps (WC), hold +16.2 ps functional and +27.9 ps scan (BC), clock-gate enables +199.2 / +123.6 ps, 14,131 cells at 43.0 % utilization | `make pnr-lbist` |
 | Layout: TAP crossing's data against its bound, TCK to core / core to TCK | not negative | +1,479.2 / +1,641.4 ps (WC, functional) | `make pnr-lbist` |
 | Layout: core reset synchronizer through the flops' clear arcs into the table macros' `ce_in`, `we_in` and `addr_in` | not negative | setup +935.6 ps (WC), hold +211.3 ps (BC) | `make pnr-lbist` |
@@ -448,12 +448,11 @@ None of them is a known data corruption or hang in any block.
 - The RTL cover property OverrunSetOnCapture_C in kl_tdr (a drop and the
   capture that clears OVERRUN on the same TCK edge) is not hit by any test.
 - The flat cell count moves with small RTL changes, because the mapping of
-  the XOR trees changes. It is 11,974 on the shipped RTL, 26 under the
-  target. The core reset on clock edges, the output gates and the APB hold
-  added 155 cells to the 11,819 of release 1.2, and steps of the same work
-  gave 11,879 and 11,905. Release 1.1 gave 11,895, and an intermediate commit
-  of release 1.0 gave 12,682, over the target. `make synth-lbist` fails at
-  12,000 cells.
+  the XOR trees changes. It is 11,833 on the shipped RTL, 167 under the
+  target, against 11,819 on release 1.2. Steps of the core reset work that
+  differed by a flop or a clock gate cell gave 11,879, 11,905 and 11,974.
+  Release 1.1 gave 11,895, and an intermediate commit of release 1.0 gave
+  12,682, over the target. `make synth-lbist` fails at 12,000 cells.
 - The 2-core CI time was measured on the shipped code before the review
   fixes of the core reset, which changed five RTL files and added four
   tests that take about 30 s together: 41.5 minutes (2,488 s) in a clean
