@@ -293,7 +293,7 @@ customer's figures.
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Cells without macros, flat synthesis | under 12,000 | 11,833 | `make synth-lbist` |
-| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +19.6 ps (the unbuffered core reset net into the output gate's flop; the next path +433.8 ps) | `make synth-lbist` |
+| Worst setup slack at the slow corner (WC), 425 MHz, floorplan | not negative | +19.6 ps (the unbuffered core reset net into the output gate's flop; the next path +440.6 ps) | `make synth-lbist` |
 | Worst hold slack at the fast corner (BC), floorplan | not negative | +7.9 ps | `make synth-lbist` |
 | Worst slack of the TAP crossing's data, bounded to 2,353 ps, floorplan, TCK to core / core to TCK (WC) | not negative | +1,625.8 / +1,767.2 ps | `make synth-lbist` |
 | Layout of the shipped RTL: routed, router DRC, setup and hold slack at WC and BC, functional and scan mode | all routed, no DRC violation, no negative slack | passed: 0 unrouted nets, 0 DRC violations, setup +97.7 ps (WC), hold +16.2 ps functional and +27.9 ps scan (BC), clock-gate enables +199.2 / +123.6 ps, 14,131 cells at 43.0 % utilization | `make pnr-lbist` |
