@@ -71,6 +71,10 @@ about 5 minutes to build on four cores.
      - The network reset at every cycle of a seed transfer and of a
        register write, at several phases, with the counters and values
        after it (SR-4)
+   * - ``net_reset_short``
+     - Network resets over one and two ``tck`` edges in traffic, asserted in
+       each of the six cycles of a slot and released at five phases, then a
+       seed and reads of every node with the seed checked at the port
    * - ``inst_core_reset_push``, ``inst_core_reset_cmd``,
        ``inst_tap_reset``, ``sr1_timeout_then_start``
      - Core and TAP resets of an instance during a push and a command, and

@@ -503,10 +503,25 @@ module kl_ssn_node
   `KL_ASSERT(QueueOrder_A, held[!head_q] |-> held[head_q], tck_i, rst_ni)
   `KL_ASSERT(AfterOnlyHeld_A, after_q != '0 |-> cmd_held_q, tck_i, rst_ni)
 
+  // Count the edges out of reset for FirstCadence_A
+  // Its $past terms look six edges back, where a short reset leaves headers
+  // from before it, so the check starts on the sixth edge after the reset.
+`ifndef KL_ASSERT_OFF
+  logic [2:0] cadence_edges_q;
+
+  always_ff @(posedge tck_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cadence_edges_q <= '0;
+    end else if (cadence_edges_q != 3'd6) begin
+      cadence_edges_q <= cadence_edges_q + 3'd1;
+    end
+  end
+`endif
+
   // Ring stage
   `KL_ASSERT(FirstCopy_A, ring_o.first == $past(ring_i.first), tck_i, rst_ni)
-  `KL_ASSERT(FirstCadence_A, ring_i.first && $past(ring_i.first, 6) |=> ring_o.first && $past
-                             (ring_o.first, 6), tck_i, rst_ni)
+  `KL_ASSERT(FirstCadence_A, cadence_edges_q == 3'd6 && ring_i.first && $past(ring_i.first, 6)
+                             |=> ring_o.first && $past(ring_o.first, 6), tck_i, rst_ni)
   `KL_ASSERT(PassCopy_A, !touch |=> ring_o == $past(ring_i), tck_i, rst_ni)
   `KL_ASSERT(FillHasResponse_A, respond_q && body |-> rsp_full_q, tck_i, rst_ni)
   `KL_ASSERT(ResponseKind_A, rsp_full_q |-> kl_ssn_is_response(rsp_q.kind), tck_i, rst_ni)

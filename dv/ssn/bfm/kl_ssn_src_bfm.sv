@@ -28,6 +28,7 @@ module kl_ssn_src_bfm
   logic [WordWidth-1:0] words[$];
   bit firsts[$];
   int unsigned gap_left = 0;
+  bit drop_presented = 1'b0;
 
   initial begin
     src_valid_o = 1'b0;
@@ -63,9 +64,12 @@ module kl_ssn_src_bfm
   endfunction
 
   // Drop everything not yet taken
+  // The word on the port goes as well, because it may be part of a slot whose
+  // other words are dropped. A network reset keeps it from being taken.
   function automatic void flush();
     words.delete();
     firsts.delete();
+    drop_presented = 1'b1;
   endfunction
 
   // Present the head word until the host takes it, with random gaps between words
@@ -77,7 +81,9 @@ module kl_ssn_src_bfm
       gap_left = (gap_percent != 0 && $urandom_range(99, 0) < gap_percent) ?
           $urandom_range(gap_max, 1) : 0;
     end
-    if (src_valid_o && !taken) begin
+    if (drop_presented && !taken) begin
+      src_valid_o <= 1'b0;
+    end else if (src_valid_o && !taken) begin
       stall_cycles++;
     end else if (gap_left != 0 || words.size() == 0) begin
       if (gap_left != 0) gap_left--;
@@ -89,6 +95,7 @@ module kl_ssn_src_bfm
       src_first_o <= firsts.pop_front();
       src_data_o  <= words.pop_front();
     end
+    drop_presented = 1'b0;
   end
 
 endmodule

@@ -311,6 +311,7 @@ module kl_ssn_tb;
       "errors_stream": test_errors_stream();
       "net_reset_seed_sweep": test_net_reset_seed_sweep();
       "net_reset_access_sweep": test_net_reset_access_sweep();
+      "net_reset_short": test_net_reset_short();
       "inst_core_reset_push": test_inst_core_reset_push();
       "inst_core_reset_cmd": test_inst_core_reset_cmd();
       "inst_tap_reset": test_inst_tap_reset();

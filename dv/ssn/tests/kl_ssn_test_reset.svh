@@ -262,12 +262,10 @@ task automatic net_reset_assert(input int unsigned phase_ps, input string label)
   end
 endtask
 
-// Release the network reset and check when the host starts
-task automatic net_reset_release(input string label);
+// Check when the host starts after the release just made
+task automatic release_timing(input string label);
   int unsigned ready_cycle = 0;
   int unsigned header_cycle = 0;
-  @(negedge tck);
-  rst_n = 1'b1;
   for (int unsigned n = 1; n <= 6; n++) begin
     at_edge();
     if (ready_cycle == 0 && src_ready) ready_cycle = n;
@@ -283,6 +281,13 @@ task automatic net_reset_release(input string label);
         "%s: first header in cycle %0d after the release, expected %0d", label, header_cycle,
         ReleaseHeaderCycle));
 `endif
+endtask
+
+// Release the network reset at mid-cycle and check when the host starts
+task automatic net_reset_release(input string label);
+  @(negedge tck);
+  rst_n = 1'b1;
+  release_timing(label);
 endtask
 
 // Toggle the access select of the chip TAP side at every falling edge while
@@ -1067,6 +1072,145 @@ task automatic test_first_access_after_reset();
       else core_rst_n[node] = 1'b1;
       wait_quiet(label);
       $display("first_access_after_reset: %s: OK", label);
+    end
+  end
+endtask
+
+// Release points of the short network resets, in ps after the last edge in reset
+localparam int unsigned ShortReleasePs[5] = '{1000, 6000, 10000, 14000, 19000};
+localparam int unsigned TckHalfPs = 10000;
+
+// Whether the core clock of an instance has an edge at this time
+function automatic bit core_edge_now(input int unsigned node);
+  longint unsigned now = longint'($realtime / 1ps);
+  longint unsigned first = 64'(PhasePs[node] + HalfPeriodPs[node]);
+  longint unsigned period = 64'(2 * HalfPeriodPs[node] + 1);
+  longint unsigned offset;
+  if (now < first) return 1'b0;
+  offset = (now - first) % period;
+  return offset == 0 || offset == 64'(HalfPeriodPs[node] + 1);
+endfunction
+
+// Reset every instance core for two tck edges
+// Each release is moved off the edges of that core clock, because a release
+// in the time step of a rising edge reaches the synchronizer on that edge
+// while the sampled pin still reads low.
+task automatic core_reset_all();
+  core_rst_n = '0;
+  repeat (2) at_edge();
+  for (int unsigned k = 0; k < NumInst; k++) begin
+    /*verilator unroll_disable*/
+    while (core_edge_now(k)) #1ps;
+    core_rst_n[k] = 1'b1;
+  end
+endtask
+
+// Requests that a short reset finds in flight
+task automatic short_reset_load(input string label, inout logic [15:0] sequence_number);
+  for (int unsigned node = 0; node < NumInst; node++) begin
+    /*verilator unroll_disable*/
+    if ($urandom_range(1, 0) != 0) begin
+      void'(send(seed_slot(4'(node), sequence_number++, {$urandom, $urandom}), {label, " seed"}));
+    end
+    if ($urandom_range(1, 0) != 0) void'(lbist_read(node, RegId, BlockId));
+    if ($urandom_range(1, 0) != 0) begin
+      void'(lbist_write(node, RegHoldoff, 32'($urandom_range(255, 1))));
+    end
+  end
+  void'(send(read_slot(AddrHost, HostRegId), {label, " host ID"}));
+endtask
+
+// Hold the network reset over a number of rising edges of tck
+// The caller stands 1 ps past an edge. A release in the second half of the
+// cycle is timed from the falling edge, because Verilator 5.052 drops a tck
+// edge for every process when this one wakes from a delay in its time step.
+// The model's reset clears its error count, so any error it holds is counted
+// first.
+task automatic short_net_reset(input int unsigned edges, input int unsigned assert_ps,
+                               input int unsigned release_ps, input string label);
+  check(ssn.error_count == 0, $sformatf("%s: model error before the reset: %s", label,
+                                        ssn.first_error));
+  #((assert_ps - 1) * 1ps);
+  rst_n = 1'b0;
+  ssn.reset();
+  u_src.flush();
+  for (int unsigned n = 1; n <= edges; n++) begin
+    /*verilator unroll_disable*/
+    at_edge();
+    check(port_idle() && !src_ready && !sink_valid, $sformatf(
+          "%s: ports not idle %0d edges after the reset", label, n));
+  end
+  if (release_ps < TckHalfPs) begin
+    #((release_ps - 1) * 1ps);
+  end else begin
+    @(negedge tck);
+    if (release_ps > TckHalfPs) #((release_ps - TckHalfPs) * 1ps);
+  end
+  rst_n = 1'b1;
+  release_timing(label);
+endtask
+
+// Network resets of one and two edges in traffic, at every place in the slot
+task automatic test_net_reset_short();
+  logic [15:0] sequence_number = 16'h6000;
+  logic [63:0] seeds[NumInst];
+  int unsigned updates[NumInst];
+  int unsigned assert_ps;
+  int unsigned errors;
+  string label;
+
+  set_watchdog(400_000);
+  power_on();
+  port_watch_stable = 1'b1;
+
+  for (int unsigned edges = 1; edges <= 2; edges++) begin
+    /*verilator unroll_disable*/
+    foreach (ShortReleasePs[r]) begin
+      /*verilator unroll_disable*/
+      for (int unsigned offset = 0; offset < SlotWords; offset++) begin
+        /*verilator unroll_disable*/
+        errors = check_errors + ssn.error_count;
+        assert_ps = 1000 + 3500 * offset;
+        label = $sformatf("%0d-edge reset %0d cycles after a header, %0d ps to %0d ps", edges,
+                          offset, assert_ps, ShortReleasePs[r]);
+
+        // Put requests in flight, then reset at a set cycle of the slot
+        short_reset_load(label, sequence_number);
+        repeat ($urandom_range(300, 20)) at_edge();
+`ifndef KL_SSN_GATE_LEVEL
+        while (!u_dut.ring[0].first) at_edge();
+`endif
+        repeat (offset) at_edge();
+        short_net_reset(edges, assert_ps, ShortReleasePs[r], label);
+
+        // Empty every seed FIFO
+        core_reset_all();
+        repeat (4) at_edge();
+
+        // Send a seed and reads to every node, and read the host ID
+        for (int unsigned node = 0; node < NumInst; node++) begin
+          /*verilator unroll_disable*/
+          seeds[node] = {$urandom, $urandom};
+          updates[node] = seed_updates_seen[node];
+          void'(send(seed_slot(4'(node), sequence_number++, seeds[node]), {label, " seed"}));
+          void'(lbist_read(node, RegId, BlockId));
+          void'(lbist_read(node, RegSeedFifo, 32'h1));
+          void'(lbist_read(node, RegTapSeedCount, 32'h1));
+        end
+        void'(send(read_slot(AddrHost, HostRegId), {label, " host ID"}));
+        wait_quiet(label);
+
+        // Check that each seed reached its instance whole
+        for (int unsigned node = 0; node < NumInst; node++) begin
+          /*verilator unroll_disable*/
+          check(seed_updates_seen[node] == updates[node] + 1 &&
+                    seed_update_value[node] == seeds[node], $sformatf(
+                "%s: node %0d took %0d seed updates, last %016h, sent %016h", label, node,
+                seed_updates_seen[node] - updates[node], seed_update_value[node], seeds[node]));
+        end
+        check_err(label);
+        $display("net_reset_short: %s, %s", label, verdict(errors));
+      end
     end
   end
 endtask
