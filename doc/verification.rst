@@ -833,7 +833,9 @@ at power-up. All jobs except the crossing run on one clock. Yosys turns every
 ``kl_clock_gate`` into a clock enable (``formalff -declockgate``), so the
 gated registers keep their behaviour. The crossing job runs ``clk_i`` and
 ``tck_i`` as two clocks of free phase (``multiclock on``) with both resets
-free, each released through ``kl_rst_sync`` as in ``kl_top``. Between two
+free, each asserted at once and released through ``kl_rst_sync``. In
+``kl_top`` the core half takes its reset on an edge of ``clk_i``, which is
+one of the times a free assertion can take. Between two
 rising edges of ``tck_i`` there are at least two rising edges of ``clk_i``.
 The product has 8.5, and with fully free clocks the solver stalls ``clk_i``
 for several TCK cycles, which the block never sees (FR-3 in the design
