@@ -291,7 +291,7 @@ covers the finding today.
        low.
      - ``make formal`` (``abort``, ``AbortBound_A``) and unit bench
        ``unit_part`` (a stale acknowledge after an abort that falls late and
-       is never answered, BUSY down within RESET_TIMEOUT + 1 cycles of the
+       is never answered, kl_part's busy output down within RESET_TIMEOUT + 1 cycles of the
        fall of ``scan_mode_o``)
    * - FR-2
      - Found by the formal proofs (``cdc``). A second core reset comes while
