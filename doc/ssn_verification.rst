@@ -575,8 +575,8 @@ shared with the other blocks' runs.
      - 82 of 82
      - 4
    * - kl_ssn_node
-     - 26 of 27
-     - 56 of 56
+     - 28 of 29
+     - 58 of 58
      - 0
    * - kl_ssn_tdr
      - 27 of 27
@@ -591,8 +591,8 @@ shared with the other blocks' runs.
      - 2 of 2
      - 0
    * - rtl/ as a whole
-     - 115 of 116 (99.1%)
-     - 253 of 254 (99.6%)
+     - 117 of 118 (99.2%)
+     - 255 of 256 (99.6%)
      - 6
 
 ``kl_ssn_pkg`` holds no line or branch point. The line that no run reaches

@@ -309,7 +309,7 @@ customer's figures.
 | Transition-fault coverage, launch-on-capture | at least 85% | 99.51% (341 missed) | `make grade` |
 | Top-off seeds through the block | loads and signatures as the model | passed, 32 seeds | `make grade` |
 | Block verdict against kyupy, 200 patched faults | all equal | 200 of 200 equal (175 fail, 25 pass) | `make grade` |
-| RTL line / branch coverage, whole regression | at least 90% each | 100% / 99.2% (227 of 227, 361 of 364) | `make coverage` |
+| RTL line / branch coverage, whole regression | at least 90% each | 100% / 99.2% (231 of 231, 363 of 366) | `make coverage` |
 | Test plan cover points hit | all | 62 of 62 (and 13 of 14 RTL cover properties) | `make coverage` |
 | Formal proofs | all pass | 6 of 6 pass (`cdc` bounded at 58 steps, `fifo` at 18 cycles, the others unbounded) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived (M15, M35) | `make mutants-ci` |
@@ -351,7 +351,7 @@ bind every block and those of its specification.
 | Overhead of a raw test followed by a repair load, without and with a following pass | 8 and 10 cycles | 8 and 10, as specified | `make test` (repair_no_verify) |
 | Random fault sets judged by the exhaustive solver: 2/2, 2/0 and 1/2 spares | at least 300 each, every verdict equal | 306, 302 and 305 judged, all equal, every solution valid, verify and functional sweep clean | `make test` (repair_random) |
 | Top-level tests | all pass | 75 runs of 64 tests pass | `make test` |
-| RTL line / branch coverage, whole regression | at least 90% each | 100% / 99.6% (169 of 169, 275 of 276, 11 points excluded with their reasons) | `make coverage` |
+| RTL line / branch coverage, whole regression | at least 90% each | 100% / 99.6% (170 of 170, 275 of 276, 11 points excluded with their reasons) | `make coverage` |
 | Test plan cover points hit | all | 57 of 57 (and 25 of 26 RTL cover properties) | `make coverage` |
 | Formal proofs at small sizes | all pass | 5 of 5 pass, all unbounded (`mbist_bira` and `mbist_march` by induction at depth 2) | `make formal` |
 | Mutants, 30 rows | at most 2 waived | 25 killed, 4 proved equivalent (M43, M50, M58, M62), 1 waived (M44) | `make mutants-ci` |
@@ -374,7 +374,7 @@ with the plan's budget of about 16,000 cells.
 | TDR engine unit bench / ring bench | pass | 938 / 199 checks passed | `make test` (unit_ssn_tdr, unit_ssn_ring) |
 | Protocol models | no error, each under 300 s | message model 6,339,820 states, head and tail model 2,616,510 states, no error | `make model` |
 | Mutants, 20 rows | at most 2 waived | 17 killed, 1 proved equivalent (M78), 2 waived (M76, M77) | `make mutants-ci` |
-| RTL line / branch coverage, whole network regression | at least 90% each | 99.1% / 99.6% (115 of 116, 253 of 254, 6 points excluded with their reasons) | `make coverage` |
+| RTL line / branch coverage, whole network regression | at least 90% each | 99.2% / 99.6% (117 of 118, 255 of 256, 6 points excluded with their reasons) | `make coverage` |
 | Test plan cover points hit | all | 85 of 85, and 3 meeting cases that cannot occur with eight nodes waived with their reason (45 of 46 RTL cover properties, counted over every copy of their module) | `make coverage` |
 | Formal proofs at small sizes, host and two nodes or one engine | all pass | 4 of 4 pass, unbounded by k-induction at depth 4 (`ssn_credit`, `ssn_slots`, `ssn_tdr`, `ssn_order`), 3 to 46 s each | `make formal` |
 | Gate-level `deterministic_all` on the flat netlist / reset from X | pass | TEST PASSED / 97 of 97 checks | `make gls-ssn` |
@@ -396,6 +396,7 @@ All three blocks share one CI run:
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
+| Clean-clone CI of the shipped code, empty HOME, all 8 cores of an otherwise idle machine | under 120 minutes | 16.3 minutes (980 s), passed: 177 runs passed, 80 mutant rows killed, proved or waived, 15 proofs, coverage of all three blocks | `.ci/run` (`make ci`) |
 | Clean-clone CI of the shipped code before the review fixes of the core reset, empty HOME, 2 cores (`taskset -c 0,1`) of a machine running a layout and other builds | under 90 minutes on 2 cores | 41.5 minutes (2,488 s), passed: 172 runs passed, 80 mutant rows killed, proved or waived, 15 proofs, coverage of all three blocks | `.ci/run` (`make ci`) |
 
 Per-unit cells from the hierarchical run of `make synth-mbist` (port buffers
