@@ -515,7 +515,11 @@ None of them is a known data corruption or hang in any block.
 - The layout's worst WC setup slack is +31.4 ps. The routed design has
   24,490 cells without fill and tap cells at 22.4 % utilization of the
   fixed 196 um core, which the 2048 x 39 macro's height sets. Routing took
-  35 minutes on the 8 cores of a machine shared with another layout.
+  35 minutes on the 8 cores of a machine shared with another layout. The
+  layout was made before the shared clock gate and reset synchronizer
+  wrappers gained their generate branches, and `make synth-mbist` of the
+  shipped RTL gives the same flat netlist apart from source-line attributes
+  and the clock gates' instance names.
 - The flat synthesis gives 23,176 cells on release 1.2 (23,034 before the
   ID register changed, within the spread of nearly the same RTL) against
   the architecture's budget of about 10,000, down from 23,805 after two
